@@ -1,0 +1,49 @@
+# Prato-HBMC build targets
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+TB_BIN := $(BUILD)/dv/obj/phc_tb
+export TMPDIR := /tmp
+
+RTL_F := rtl/phc_top.f
+SYN_F := syn/asap7/asap7.f
+TB_F := -f dv/tb/dev.f -f dv/tb/tb.f -f dv/checkers/checkers.f
+
+.PHONY: all lint test elab model formal mutants synth pnr clean tb
+
+all: lint elab test
+
+lint:
+	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module phc_top
+	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(SYN_F) --top-module phc_top
+	slang --top phc_top -Irtl/include -f $(RTL_F) -q
+	slang --top phc_top -Irtl/include -f $(SYN_F) -q
+
+tb: $(TB_BIN)
+
+$(TB_BIN): $(shell find rtl dv/tb dv/checkers -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.f')
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl/include -f $(RTL_F) $(TB_F) \
+	  --top-module phc_tb_top -Mdir $(BUILD)/dv/obj -o phc_tb -j $(JOBS) > $(BUILD)/dv_build.log 2>&1 \
+	  || (tail -40 $(BUILD)/dv_build.log; exit 1)
+
+test: $(TB_BIN)
+	scripts/run_tests.sh $(TB_BIN) dv/tests.list dv/known_issues.list $(BUILD)/tests $(JOBS)
+
+elab:
+	yosys -q -l $(BUILD)/elab.log -s scripts/elab.ys
+
+model:
+	scripts/run_model.sh $(BUILD)/model
+
+formal:
+	scripts/run_formal.sh $(BUILD)/formal
+
+mutants: $(TB_BIN)
+	scripts/mutants.sh run dv/mutants.tsv $(BUILD)/mutants $(JOBS)
+
+synth:
+	scripts/run_synth.sh $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,23 @@
+module phc_rst_sync (
+    input  wire clk,
+    input  wire phc_rst_n_in,
+    output wire phc_rst_n_out
+);
+
+  reg phc_rst_meta_q;
+  reg phc_rst_out_q;
+
+  // assert asynchronously, release on the second edge
+  always @(posedge clk or negedge phc_rst_n_in) begin
+    if (!phc_rst_n_in) begin
+      phc_rst_meta_q <= 1'b0;
+      phc_rst_out_q  <= 1'b0;
+    end else begin
+      phc_rst_meta_q <= 1'b1;
+      phc_rst_out_q  <= phc_rst_meta_q;
+    end
+  end
+
+  assign phc_rst_n_out = phc_rst_out_q;
+
+endmodule

@@ -1,0 +1,25 @@
+module phc_sync #(
+    parameter integer WIDTH = 1
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire [WIDTH-1:0] phc_sync_in,
+    output wire [WIDTH-1:0] phc_sync_out
+);
+
+  reg [WIDTH-1:0] phc_sync_meta_q;
+  reg [WIDTH-1:0] phc_sync_out_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_sync_meta_q <= {WIDTH{1'b0}};
+      phc_sync_out_q  <= {WIDTH{1'b0}};
+    end else begin
+      phc_sync_meta_q <= phc_sync_in;
+      phc_sync_out_q  <= phc_sync_meta_q;
+    end
+  end
+
+  assign phc_sync_out = phc_sync_out_q;
+
+endmodule

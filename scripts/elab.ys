@@ -1,0 +1,8 @@
+read_slang -Irtl/include -f rtl/phc_top.f --top phc_top
+hierarchy -check -top phc_top
+proc
+flatten
+opt_clean
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+check -assert
+stat

@@ -1,0 +1,50 @@
+#!/usr/bin/env bash
+# apply each planted fault of the table to a copy of the tree and run its catching test
+# usage: mutants.sh run TABLE OUTDIR JOBS [UNIT...]
+set -u
+table=$2 out=$3 jobs=$4
+shift 4
+units="${*:-}"
+root=$(pwd)
+mkdir -p "$out"
+
+one() {
+  local id=$1 unit=$2 test=$3 root=$4 out=$5 table=$6
+  local copy="$out/m$id"
+  rm -rf "$copy"; mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$root/scripts" "$root/Makefile" "$copy/"
+  python3 "$root/scripts/mutants.py" apply "$table" "$id" "$copy" > "$copy/apply.log" 2>&1 \
+    || { echo "$id line-gone"; return; }
+  local name=${test%%:*} seed=${test##*:}
+  if [ "$name" = btt_unit ]; then
+    (cd "$copy" && make -s unit-btt BUILD="$copy/build" JOBS=2 > "$copy/run.log" 2>&1)
+    local rc=$?
+    [ -f "$copy/build/btt/obj/phc_btt_tb" ] || { echo "$id build-error"; return; }
+  else
+    (cd "$copy" && make -s tb BUILD="$copy/build" JOBS=2 > "$copy/build.log" 2>&1) \
+      || { echo "$id build-error"; return; }
+    timeout 1200 "$copy/build/dv/obj/phc_tb" +TEST="$name" +SEED="$seed" +verilator+rand+reset+2 \
+      +verilator+seed+"$seed" > "$copy/run.log" 2>&1
+    local rc=$?
+    [ $rc -eq 124 ] && { echo "$id time-out"; return; }
+  fi
+  if [ $rc -ne 0 ] || ! grep -q '^1 passed, 0 failed\|^[0-9]* passed, 0 failed' "$copy/run.log"; then
+    echo "$id killed"
+  else
+    echo "$id survived"
+  fi
+  rm -rf "$copy/build/dv/obj" "$copy/build/btt/obj"
+}
+export -f one
+
+grep -v '^#' "$table" | tail -n +2 | awk -F'\t' -v units="$units" \
+  'BEGIN {n = split(units, u, " "); for (i = 1; i <= n; i++) want[u[i]] = 1}
+   (n == 0 || ($2 in want)) {print $1, $2, $8}' \
+  | xargs -P "$jobs" -n 3 bash -c 'one "$0" "$1" "$2" "$3" "$4" "$5"' "$root" "$out" "$table" \
+  | sort -n > "$out/results.txt"
+
+cat "$out/results.txt"
+killed=$(grep -c ' killed$' "$out/results.txt")
+total=$(wc -l < "$out/results.txt")
+echo "mutants: $killed killed of $total"
+[ "$total" -gt 0 ] && [ "$killed" -eq "$total" ]

@@ -1,0 +1,16 @@
+set clk_period 3000
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+set data_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n phc_temp_hot phc_clk_ack phc_clk_ack_point*}]]
+set_input_delay -max 900 -clock clk $data_inputs
+set_input_delay -min 100 -clock clk $data_inputs
+set_output_delay -max 900 -clock clk [all_outputs]
+set_output_delay -min 100 -clock clk [all_outputs]
+
+# reset is asserted asynchronously and released through the reset synchronizer
+set_false_path -from [get_ports rst_n]
+# these inputs are asynchronous and enter through the two-flop synchronizer
+set_false_path -from [get_ports {phc_temp_hot phc_clk_ack}]
+# the granted point is held stable while the acknowledge is high and is sampled after it is synchronized
+set_false_path -from [get_ports phc_clk_ack_point*]
