@@ -1,0 +1,3 @@
+dv/tb/phc_dev_pkg.sv
+dv/tb/phc_clkgen.sv
+dv/tb/phc_dev_model.sv

@@ -1,0 +1,1047 @@
+`timescale 1ps / 1ps
+
+module phc_dev_selftest;
+  import phc_dev_pkg::*;
+
+  `include "phc_defs.vh"
+
+  logic clk;
+  logic clk_req = 1'b0;
+  logic [1:0] clk_point = 2'd0;
+  logic clk_ack;
+  logic [1:0] clk_ack_point;
+  logic [1:0] point;
+  logic dev_reset_n = 1'b0;
+  logic row_valid = 1'b0;
+  logic [3:0] row_type = '0;
+  logic [1:0] row_bg = '0;
+  logic [1:0] row_ba = '0;
+  logic [14:0] row_addr = '0;
+  logic col_valid = 1'b0;
+  logic [1:0] col_type = '0;
+  logic [1:0] col_bg = '0;
+  logic [1:0] col_ba = '0;
+  logic [3:0] col_addr = '0;
+  logic wdata_valid = 1'b0;
+  logic [255:0] wdata = '0;
+  logic [31:0] wstrb = '0;
+  logic rdata_valid;
+  logic [255:0] rdata;
+  logic temp_hot = 1'b0;
+
+  phc_clkgen u_clkgen (
+      .clk(clk),
+      .clk_req(clk_req),
+      .clk_point(clk_point),
+      .clk_ack(clk_ack),
+      .clk_ack_point(clk_ack_point),
+      .point(point)
+  );
+
+  phc_dev_model #(
+      .PC(1)
+  ) u_dev (
+      .clk(clk),
+      .dev_reset_n(dev_reset_n),
+      .row_valid(row_valid),
+      .row_type(row_type),
+      .row_bg(row_bg),
+      .row_ba(row_ba),
+      .row_addr(row_addr),
+      .col_valid(col_valid),
+      .col_type(col_type),
+      .col_bg(col_bg),
+      .col_ba(col_ba),
+      .col_addr(col_addr),
+      .wdata_valid(wdata_valid),
+      .wdata(wdata),
+      .wstrb(wstrb),
+      .rdata_valid(rdata_valid),
+      .rdata(rdata),
+      .temp_hot(temp_hot),
+      .point(point)
+  );
+
+  // table with distinct values, so a check reading the wrong field shows
+  localparam phc_timing_t TEST_TABLE = '{
+      rl: 12,
+      wl: 4,
+      rcd_rd: 7,
+      rcd_wr: 6,
+      rp: 5,
+      ras: 17,
+      rc: 24,
+      rtp: 3,
+      wr: 8,
+      rrd_s: 2,
+      rrd_l: 9,
+      faw: 31,
+      ccd_s: 2,
+      ccd_l: 4,
+      wtr_s: 3,
+      wtr_l: 6,
+      rtw: 13,
+      rfc_ab: 40,
+      rfc_pb: 27,
+      rrefd: 10,
+      mrd: 11,
+      xp: 7,
+      xs: 45,
+      ckesr: 8,
+      pd: 9,
+      refi_ab: 1300,
+      refi_pb: 82,
+      refwait: 16
+  };
+
+  typedef struct {
+    logic [255:0] data;
+    logic [31:0]  strobe;
+  } beat_t;
+
+  int test_postpone = 8;
+  int test_mode = REF_OFF;
+  int edge_count = 0;
+  int base = 0;
+  int write_shift = 0;
+  int unsigned mark = 0;
+  int failures = 0;
+  int checks = 0;
+  beat_t write_plan[int];
+  logic [255:0] read_seen[int];
+
+  always @(posedge clk) begin
+    edge_count++;
+    if (rdata_valid === 1'b1) read_seen[edge_count] = rdata;
+  end
+
+  // buses change after the falling edge, data follows its plan
+  always @(negedge clk) begin
+    row_valid <= 1'b0;
+    col_valid <= 1'b0;
+    if (write_plan.exists(edge_count + 1)) begin
+      wdata_valid <= 1'b1;
+      wdata <= write_plan[edge_count+1].data;
+      wstrb <= write_plan[edge_count+1].strobe;
+    end else begin
+      wdata_valid <= 1'b0;
+    end
+  end
+
+  // drive the next commands so the model samples them at edge base + offset
+  task automatic at(int offset);
+    if (edge_count > base + offset - 1) begin
+      failures++;
+      $display("SELFTEST FAIL offset %0d already passed", offset);
+    end
+    while (edge_count < base + offset - 1) @(negedge clk);
+    #1;
+  endtask
+
+  task automatic row(logic [3:0] t, int b = 0, int addr = 0);
+    row_valid = 1'b1;
+    row_type = t;
+    {row_bg, row_ba} = 4'(b);
+    row_addr = 15'(addr);
+  endtask
+
+  task automatic col(logic [1:0] t, int b, int c = 0, logic [255:0] data = '0,
+                     logic [31:0] strobe = '1);
+    col_valid = 1'b1;
+    col_type = t;
+    {col_bg, col_ba} = 4'(b);
+    col_addr = 4'(c);
+    if (t == PHC_COL_WR || t == PHC_COL_WRA) begin
+      if (data == '0) data = {8{$urandom}};
+      write_plan[edge_count+1+TEST_TABLE.wl+write_shift] = '{data: data, strobe: strobe};
+      write_plan[edge_count+2+TEST_TABLE.wl+write_shift] = '{data: ~data, strobe: strobe};
+    end
+  endtask
+
+  // the model returns the register image to reset values, so program it again
+  task automatic device_reset();
+    @(negedge clk);
+    dev_reset_n = 1'b0;
+    repeat (3) @(negedge clk);
+    table_store_set(0, TEST_TABLE);
+    u_dev.set_refresh_cfg(test_postpone, test_mode);
+    write_plan.delete();
+    read_seen.delete();
+    write_shift = 0;
+    dev_reset_n = 1'b1;
+    repeat (2) @(negedge clk);
+    base = edge_count + 2;
+    mark = error_count;
+  endtask
+
+  // every new error must carry the expected rule or the allowed companion
+  task automatic expect_rule(string name, string rule, string companion = "");
+    int found;
+    int stray;
+    repeat (40) @(negedge clk);
+    found = 0;
+    stray = 0;
+    for (int i = int'(mark); i < int'(error_count); i++) begin
+      if (error_rules[i] == rule) found++;
+      else if (companion == "" || error_rules[i] != companion) stray++;
+    end
+    checks++;
+    if (rule == "" ? (error_count != mark) : (found == 0 || stray != 0)) begin
+      failures++;
+      $display("SELFTEST FAIL %s: expected %s, model reported %0d errors", name,
+               rule == "" ? "no error" : rule, error_count - mark);
+    end
+    mark = error_count;
+    base = edge_count + 2;
+  endtask
+
+  // boundary cases: the second command at its exact spacing, then one cycle early
+  task automatic spacing_case(int index, int d);
+    string name;
+    string rule;
+    string companion;
+    companion = "";
+    device_reset();
+    case (index)
+      0: begin
+        name = "ACT-RD";
+        rule = "tRCDRD";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(7 + d);
+        col(PHC_COL_RD, 0);
+      end
+      1: begin
+        name = "ACT-WR";
+        rule = "tRCDWR";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(6 + d);
+        col(PHC_COL_WR, 0);
+      end
+      2: begin
+        name = "ACT-PRE";
+        rule = "tRAS";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(17 + d);
+        row(PHC_ROW_PRE, 0);
+      end
+      3: begin
+        name = "PRE-ACT";
+        rule = "tRP";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(20);
+        row(PHC_ROW_PRE, 0);
+        at(25 + d);
+        row(PHC_ROW_ACT, 0);
+      end
+      4: begin
+        name = "ACT-ACT same bank";
+        rule = "tRC";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(17);
+        row(PHC_ROW_PRE, 0);
+        at(24 + d);
+        row(PHC_ROW_ACT, 0);
+      end
+      5: begin
+        name = "RD-PRE";
+        rule = "tRTP";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(20);
+        col(PHC_COL_RD, 0);
+        at(23 + d);
+        row(PHC_ROW_PRE, 0);
+      end
+      6: begin
+        name = "WR-PRE";
+        rule = "WL+2+tWR";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(10);
+        col(PHC_COL_WR, 0);
+        at(24 + d);
+        row(PHC_ROW_PRE, 0);
+      end
+      7: begin
+        name = "ACT-ACT same group";
+        rule = "tRRD_L";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(9 + d);
+        row(PHC_ROW_ACT, 1);
+      end
+      8: begin
+        name = "ACT-ACT other group";
+        rule = "tRRD_S";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(2 + d);
+        row(PHC_ROW_ACT, 4);
+      end
+      9: begin
+        name = "five ACTs";
+        rule = "tFAW";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(2);
+        row(PHC_ROW_ACT, 4);
+        at(4);
+        row(PHC_ROW_ACT, 8);
+        at(6);
+        row(PHC_ROW_ACT, 12);
+        at(31 + d);
+        row(PHC_ROW_ACT, 1);
+      end
+      10: begin
+        name = "RD-RD same group";
+        rule = "tCCD_L";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(9);
+        row(PHC_ROW_ACT, 1);
+        at(16);
+        col(PHC_COL_RD, 0);
+        at(20 + d);
+        col(PHC_COL_RD, 1);
+      end
+      11: begin
+        name = "RD-RD other group";
+        rule = "tCCD_S";
+        companion = "read data bus";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(2);
+        row(PHC_ROW_ACT, 4);
+        at(9);
+        col(PHC_COL_RD, 0);
+        at(11 + d);
+        col(PHC_COL_RD, 4);
+      end
+      12: begin
+        name = "WR-WR same group";
+        rule = "tCCD_L";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(9);
+        row(PHC_ROW_ACT, 1);
+        at(16);
+        col(PHC_COL_WR, 0);
+        at(20 + d);
+        col(PHC_COL_WR, 1);
+      end
+      13: begin
+        name = "WR-WR other group";
+        rule = "tCCD_S";
+        companion = "write data bus";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(2);
+        row(PHC_ROW_ACT, 4);
+        at(9);
+        col(PHC_COL_WR, 0);
+        at(11 + d);
+        col(PHC_COL_WR, 4);
+      end
+      14: begin
+        name = "RD-WR";
+        rule = "tRTW";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(2);
+        row(PHC_ROW_ACT, 4);
+        at(9);
+        col(PHC_COL_RD, 0);
+        at(22 + d);
+        col(PHC_COL_WR, 4);
+      end
+      15: begin
+        name = "WR-RD same group";
+        rule = "WL+2+tWTR_L";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(9);
+        row(PHC_ROW_ACT, 1);
+        at(16);
+        col(PHC_COL_WR, 0);
+        at(28 + d);
+        col(PHC_COL_RD, 1);
+      end
+      16: begin
+        name = "WR-RD other group";
+        rule = "WL+2+tWTR_S";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(2);
+        row(PHC_ROW_ACT, 4);
+        at(9);
+        col(PHC_COL_WR, 0);
+        at(18 + d);
+        col(PHC_COL_RD, 4);
+      end
+      17: begin
+        name = "RDA-ACT";
+        rule = "tRP";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(20);
+        col(PHC_COL_RDA, 0);
+        at(28 + d);
+        row(PHC_ROW_ACT, 0);
+      end
+      18: begin
+        name = "REFab-SRE";
+        rule = "tRFCab";
+        at(0);
+        row(PHC_ROW_REFAB);
+        at(40 + d);
+        row(PHC_ROW_SRE);
+      end
+      19: begin
+        name = "WRA-ACT";
+        rule = "tRP";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(6);
+        col(PHC_COL_WRA, 0);
+        at(25 + d);
+        row(PHC_ROW_ACT, 0);
+      end
+      20: begin
+        name = "PRE-REFpb";
+        rule = "tRP";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(17);
+        row(PHC_ROW_PRE, 0);
+        at(22 + d);
+        row(PHC_ROW_REFPB, 0);
+      end
+      21: begin
+        name = "REFpb-ACT same bank";
+        rule = "tRFCpb";
+        at(0);
+        row(PHC_ROW_REFPB, 0);
+        at(27 + d);
+        row(PHC_ROW_ACT, 0);
+      end
+      22: begin
+        name = "REFpb-REFpb same bank";
+        rule = "tRFCpb";
+        at(0);
+        row(PHC_ROW_REFPB, 3);
+        at(27 + d);
+        row(PHC_ROW_REFPB, 3);
+      end
+      23: begin
+        name = "REFpb-REFpb other bank";
+        rule = "tRREFD";
+        at(0);
+        row(PHC_ROW_REFPB, 0);
+        at(10 + d);
+        row(PHC_ROW_REFPB, 1);
+      end
+      24: begin
+        name = "REFpb-ACT other bank";
+        rule = "tRREFD";
+        at(0);
+        row(PHC_ROW_REFPB, 0);
+        at(10 + d);
+        row(PHC_ROW_ACT, 5);
+      end
+      25: begin
+        name = "ACT-REFpb other bank";
+        rule = "tRRD_S";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(2 + d);
+        row(PHC_ROW_REFPB, 1);
+      end
+      26: begin
+        name = "REFab-ACT";
+        rule = "tRFCab";
+        at(0);
+        row(PHC_ROW_REFAB);
+        at(40 + d);
+        row(PHC_ROW_ACT, 9);
+      end
+      27: begin
+        name = "PRE-REFab";
+        rule = "tRP";
+        at(0);
+        row(PHC_ROW_ACT, 6);
+        at(17);
+        row(PHC_ROW_PRE, 6);
+        at(22 + d);
+        row(PHC_ROW_REFAB);
+      end
+      28: begin
+        name = "REFpb-REFab";
+        rule = "tRFCpb";
+        at(0);
+        row(PHC_ROW_REFPB, 2);
+        at(27 + d);
+        row(PHC_ROW_REFAB);
+      end
+      29: begin
+        name = "REFab-REFpb";
+        rule = "tRFCab";
+        at(0);
+        row(PHC_ROW_REFAB);
+        at(40 + d);
+        row(PHC_ROW_REFPB, 2);
+      end
+      30: begin
+        name = "ACT-PREA";
+        rule = "tRAS";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(2);
+        row(PHC_ROW_ACT, 4);
+        at(19 + d);
+        row(PHC_ROW_PREA);
+      end
+      31: begin
+        name = "MRS-ACT";
+        rule = "tMRD";
+        at(0);
+        row(PHC_ROW_MRS, 0, 'h312);
+        at(11 + d);
+        row(PHC_ROW_ACT, 0);
+      end
+      32: begin
+        name = "RD-PDE";
+        rule = "RL+2";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(7);
+        col(PHC_COL_RD, 0);
+        at(21 + d);
+        row(PHC_ROW_PDE);
+      end
+      33: begin
+        name = "WR-PDE";
+        rule = "WL+2+tWR";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(6);
+        col(PHC_COL_WR, 0);
+        at(20 + d);
+        row(PHC_ROW_PDE);
+      end
+      34: begin
+        name = "PDE-PDX";
+        rule = "tPD";
+        at(0);
+        row(PHC_ROW_PDE);
+        at(9 + d);
+        row(PHC_ROW_PDX);
+      end
+      35: begin
+        name = "PDX-ACT";
+        rule = "tXP";
+        at(0);
+        row(PHC_ROW_PDE);
+        at(9);
+        row(PHC_ROW_PDX);
+        at(16 + d);
+        row(PHC_ROW_ACT, 0);
+      end
+      36: begin
+        name = "SRE-SRX";
+        rule = "tCKESR";
+        at(0);
+        row(PHC_ROW_SRE);
+        at(8 + d);
+        row(PHC_ROW_SRX);
+      end
+      37: begin
+        name = "SRX-ACT";
+        rule = "tXS";
+        at(0);
+        row(PHC_ROW_SRE);
+        at(8);
+        row(PHC_ROW_SRX);
+        at(53 + d);
+        row(PHC_ROW_ACT, 0);
+      end
+      38: begin
+        name = "RD-SRE";
+        rule = "RL+2";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(20);
+        col(PHC_COL_RDA, 0);
+        at(34 + d);
+        row(PHC_ROW_SRE);
+      end
+      39: begin
+        name = "PREA-MRS";
+        rule = "tRP";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(17);
+        row(PHC_ROW_PREA);
+        at(22 + d);
+        row(PHC_ROW_MRS, 0, 'h100);
+      end
+      40: begin
+        name = "MRS-PDE";
+        rule = "tMRD";
+        at(0);
+        row(PHC_ROW_MRS, 0, 'h200);
+        at(11 + d);
+        row(PHC_ROW_PDE);
+      end
+      default: begin
+        name = "write data at WL";
+        rule = "write data";
+        write_shift = -d;
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(6);
+        col(PHC_COL_WR, 0);
+        write_shift = 0;
+      end
+    endcase
+    expect_rule($sformatf("%s %s", name, d == 0 ? "at spacing" : "one early"), d == 0 ? "" : rule,
+                companion);
+  endtask
+
+  // cases that are illegal whatever the spacing
+  task automatic state_cases();
+    device_reset();
+    at(0);
+    col(PHC_COL_RD, 3);
+    expect_rule("RD to closed bank", "bank state");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_ACT, 2, 7);
+    at(40);
+    row(PHC_ROW_ACT, 2, 9);
+    expect_rule("ACT to open bank", "bank state");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_PRE, 2);
+    expect_rule("PRE to closed bank", "bank state");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_ACT, 2, 7);
+    at(40);
+    row(PHC_ROW_REFPB, 2);
+    expect_rule("REFpb to open bank", "bank state");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_ACT, 11, 7);
+    at(40);
+    row(PHC_ROW_REFAB);
+    expect_rule("REFab with an open bank", "bank state");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_ACT, 11, 7);
+    at(40);
+    row(PHC_ROW_SRE);
+    expect_rule("SRE with an open bank", "bank state");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_ACT, 0);
+    at(20);
+    row(PHC_ROW_PRE, 0);
+    col(PHC_COL_RD, 0);
+    expect_rule("PRE and RD to one bank in one cycle", "one bank per cycle");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_ACT, 0);
+    at(20);
+    row(PHC_ROW_ACT, 5);
+    col(PHC_COL_RD, 0);
+    expect_rule("ACT and RD to two banks in one cycle", "");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_ACT, 0);
+    at(8);
+    col(PHC_COL_RDA, 0);
+    at(12);
+    col(PHC_COL_RD, 0);
+    expect_rule("RD after RDA", "bank state");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_PDE);
+    at(5);
+    row(PHC_ROW_ACT, 0);
+    expect_rule("ACT in power-down", "power state");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_ACT, 0);
+    at(7);
+    row(PHC_ROW_PDE);
+    at(8);
+    col(PHC_COL_RD, 0);
+    expect_rule("RD in power-down", "power state");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_SRE);
+    at(20);
+    row(PHC_ROW_PDE);
+    expect_rule("PDE in self-refresh", "power state");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_PDX);
+    expect_rule("PDX without PDE", "power state");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_SRX);
+    expect_rule("SRX without SRE", "power state");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_MRS, 0, 'h900);
+    expect_rule("MRS to mode register 9", "MRS");
+
+    device_reset();
+    at(0);
+    row(4'd12);
+    expect_rule("row type 12", "row type");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_ACT, 0);
+    at(20);
+    write_plan[edge_count+2] = '{data: '1, strobe: '1};
+    expect_rule("write beat with no WR", "write data");
+
+    device_reset();
+    @(negedge clk);
+    dev_reset_n = 1'b0;
+    #1 row(PHC_ROW_ACT, 0);
+    repeat (3) @(negedge clk);
+    dev_reset_n = 1'b1;
+    expect_rule("ACT during device reset", "device reset");
+  endtask
+
+  // data returned at RL with the last write merged under its strobes
+  task automatic data_case();
+    logic [255:0] data;
+    logic [255:0] old_beat;
+    logic [255:0] expected;
+    logic [31:0] strobe;
+    int rd_edge;
+
+    device_reset();
+    data   = {8{32'h1234_5678}};
+    strobe = 32'h0000_FF0F;
+    at(0);
+    row(PHC_ROW_ACT, 13, 'h4321);
+    at(7);
+    col(PHC_COL_RD, 13, 9);
+    rd_edge = base + 7;
+    at(22);
+    col(PHC_COL_WR, 13, 9, data, strobe);
+    at(40);
+    col(PHC_COL_RD, 13, 9);
+    repeat (40) @(negedge clk);
+
+    checks++;
+    old_beat = unwritten_beat(1, 4'd13, 15'h4321, 4'd9, 1'b0);
+    if (!read_seen.exists(
+            rd_edge + TEST_TABLE.rl
+        ) || read_seen[rd_edge+TEST_TABLE.rl] !== old_beat || read_seen.exists(
+            rd_edge + TEST_TABLE.rl - 1
+        )) begin
+      failures++;
+      $display("SELFTEST FAIL unwritten beat 0 not returned exactly at RL");
+    end
+
+    checks++;
+    expected = old_beat;
+    for (int i = 0; i < 32; i++) if (strobe[i]) expected[8*i+:8] = data[8*i+:8];
+    if (read_seen[base+40+TEST_TABLE.rl] !== expected) begin
+      failures++;
+      $display("SELFTEST FAIL merged beat 0 wrong");
+    end
+
+    checks++;
+    expected = unwritten_beat(1, 4'd13, 15'h4321, 4'd9, 1'b1);
+    for (int i = 0; i < 32; i++) if (strobe[i]) expected[8*i+:8] = ~data[8*i+:8];
+    if (read_seen[base+40+TEST_TABLE.rl+1] !== expected || u_dev.peek_unit(
+            13, 'h4321, 9
+        ) !== {expected, read_seen[base+40+TEST_TABLE.rl]}) begin
+      failures++;
+      $display("SELFTEST FAIL merged beat 1 wrong");
+    end
+    expect_rule("write and read back", "");
+  endtask
+
+  // refresh requirement, P = 1: limit 7,800 ns plus the forced close
+  // Every bank but the chosen one is refreshed in turn each spacing cycles, and the chosen
+  // bank at the listed offsets, which sit at least tRREFD away from the others' slots.
+  task automatic refresh_run(int length, int spacing, int chosen, int times[$]);
+    int next_bank;
+    next_bank = 0;
+    for (int t = 1; t <= length; t++) begin
+      if (t % spacing == 0) begin
+        if (next_bank == chosen) next_bank = (next_bank + 1) % 16;
+        at(t);
+        row(PHC_ROW_REFPB, next_bank);
+        next_bank = (next_bank + 1) % 16;
+      end else if (t inside {times}) begin
+        at(t);
+        row(PHC_ROW_REFPB, chosen);
+      end
+    end
+  endtask
+
+  task automatic refresh_cases();
+    test_postpone = 1;
+    test_mode = REF_PER_BANK;
+    device_reset();
+    refresh_run(5120, 80, -1, {-1});
+    expect_rule("per-bank refresh every 3,840 ns", "");
+
+    device_reset();
+    refresh_run(5120, 80, 5, {-1});
+    expect_rule("bank 5 never refreshed", "refresh requirement");
+
+    device_reset();
+    refresh_run(2700, 80, 5, {40, 2680});
+    expect_rule("bank 5 refreshed after 7,920 ns", "");
+
+    device_reset();
+    refresh_run(2760, 80, 5, {40, 2740});
+    expect_rule("bank 5 refreshed after 8,100 ns", "refresh requirement");
+
+    device_reset();
+    temp_hot = 1'b1;
+    refresh_run(2560, 40, -1, {-1});
+    expect_rule("hot, per-bank refresh every 1,920 ns", "");
+
+    device_reset();
+    refresh_run(1400, 80, 5, {40, 1340});
+    expect_rule("hot, bank 5 refreshed after 3,900 ns", "");
+
+    device_reset();
+    refresh_run(1500, 80, 5, {40, 1490});
+    expect_rule("hot, bank 5 refreshed after 4,350 ns", "refresh requirement");
+
+    // a rise after 4,380 ns cool leaves 1,710 ns plus the allowances
+    device_reset();
+    temp_hot = 1'b0;
+    fork
+      refresh_run(2100, 80, 5, {40, 2040});
+      begin
+        at(1500);
+        temp_hot = 1'b1;
+      end
+    join
+    expect_rule("rise mid-window, inside the weighted limit", "");
+
+    device_reset();
+    temp_hot = 1'b0;
+    fork
+      refresh_run(2300, 80, 5, {40, 2240});
+      begin
+        at(1500);
+        temp_hot = 1'b1;
+      end
+    join
+    expect_rule("rise mid-window, past the weighted limit", "refresh requirement");
+    temp_hot  = 1'b0;
+
+    // all-bank: limit 7,800 ns plus 78 cycles
+    test_mode = REF_ALL_BANK;
+    device_reset();
+    at(0);
+    row(PHC_ROW_REFAB);
+    at(2670);
+    row(PHC_ROW_REFAB);
+    expect_rule("REFab after 8,010 ns", "");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_REFAB);
+    at(2690);
+    row(PHC_ROW_REFAB);
+    expect_rule("REFab after 8,070 ns", "refresh requirement");
+
+    // self-refresh stops the count and SRX restarts it
+    device_reset();
+    at(0);
+    row(PHC_ROW_REFAB);
+    at(2000);
+    row(PHC_ROW_SRE);
+    at(4000);
+    row(PHC_ROW_SRX);
+    at(6000);
+    row(PHC_ROW_REFAB);
+    expect_rule("self-refresh inside the window", "");
+
+    test_postpone = 8;
+    test_mode = REF_OFF;
+    device_reset();
+  endtask
+
+  // clock generator handshake and the table loaded at SRX
+  task automatic clock_cases();
+    realtime t0;
+    realtime period;
+
+    device_reset();
+    @(posedge clk) t0 = $realtime;
+    @(posedge clk) period = $realtime - t0;
+    checks++;
+    if (period != 3000) begin
+      failures++;
+      $display("SELFTEST FAIL point 0 period %0t", period);
+    end
+    @(negedge clk);
+    base = edge_count + 2;
+
+    // switch to point 1 inside self-refresh
+    at(0);
+    row(PHC_ROW_SRE);
+    at(10);
+    clk_point = 2'd1;
+    clk_req   = 1'b1;
+    wait (clk_ack === 1'b1);
+    checks++;
+    if (clk_ack_point !== 2'd1 || point !== 2'd1) begin
+      failures++;
+      $display("SELFTEST FAIL ack point %0d, running point %0d", clk_ack_point, point);
+    end
+    @(posedge clk) t0 = $realtime;
+    @(posedge clk) period = $realtime - t0;
+    checks++;
+    if (period != 5000) begin
+      failures++;
+      $display("SELFTEST FAIL point 1 period %0t", period);
+    end
+    clk_req = 1'b0;
+    wait (clk_ack === 1'b0);
+    base = edge_count + 2;
+    at(0);
+    row(PHC_ROW_SRX);
+    at(54);
+    row(PHC_ROW_ACT, 0);
+    at(57);
+    col(PHC_COL_RD, 0);
+    expect_rule("point 1 table loaded at SRX", "");
+
+    at(0);
+    row(PHC_ROW_ACT, 4);
+    at(2);
+    col(PHC_COL_RD, 4);
+    expect_rule("point 1 tRCDRD one early", "tRCDRD");
+
+    // a clock change with the device awake
+    u_clkgen.force_point(2'd0);
+    repeat (4) @(negedge clk);
+    expect_rule("clock change outside self-refresh", "clock change");
+
+    // a request dropped in mid-change is abandoned
+    device_reset();
+    at(0);
+    row(PHC_ROW_SRE);
+    at(10);
+    u_clkgen.set_delay(30, 40);
+    clk_point = 2'd2;
+    clk_req   = 1'b1;
+    repeat (5) @(negedge clk);
+    clk_req = 1'b0;
+    repeat (80) @(negedge clk);
+    checks++;
+    if (clk_ack !== 1'b0 || point !== 2'd0) begin
+      failures++;
+      $display("SELFTEST FAIL dropped request changed the clock");
+    end
+
+    // in stale mode the old request finishes and answers the new one with its own point
+    u_clkgen.stale_ack_mode(1'b1);
+    clk_point = 2'd2;
+    clk_req   = 1'b1;
+    repeat (5) @(negedge clk);
+    clk_req = 1'b0;
+    repeat (3) @(negedge clk);
+    clk_point = 2'd1;
+    clk_req   = 1'b1;
+    wait (clk_ack === 1'b1);
+    checks++;
+    if (clk_ack_point !== 2'd2 || point !== 2'd2) begin
+      failures++;
+      $display("SELFTEST FAIL stale acknowledge carried point %0d", clk_ack_point);
+    end
+    clk_req = 1'b0;
+    wait (clk_ack === 1'b0);
+    u_clkgen.stale_ack_mode(1'b0);
+    repeat (3) @(negedge clk);
+    clk_req = 1'b1;
+    wait (clk_ack === 1'b1);
+    checks++;
+    if (clk_ack_point !== 2'd1 || point !== 2'd1) begin
+      failures++;
+      $display("SELFTEST FAIL retried request got point %0d", clk_ack_point);
+    end
+    clk_req = 1'b0;
+    wait (clk_ack === 1'b0);
+    base = edge_count + 2;
+    at(0);
+    row(PHC_ROW_SRX);
+    expect_rule("stale acknowledge handshake", "");
+
+    // the requester may not raise its request while the acknowledge is high
+    device_reset();
+    at(0);
+    row(PHC_ROW_SRE);
+    at(10);
+    u_clkgen.set_delay(10, 12);
+    clk_point = 2'd0;
+    clk_req   = 1'b1;
+    wait (clk_ack === 1'b1);
+    clk_req = 1'b0;
+    #1 clk_req = 1'b1;
+    #1 clk_req = 1'b0;
+    wait (clk_ack === 1'b0);
+    expect_rule("request raised over a high acknowledge", "clock request");
+  endtask
+
+  initial begin
+    error_print_limit = 1000;
+
+    for (int index = 0; index <= 41; index++) begin
+      spacing_case(index, 0);
+      spacing_case(index, -1);
+    end
+    state_cases();
+    data_case();
+    refresh_cases();
+    clock_cases();
+    u_dev.check_final();
+
+    $display("dev selftest: %0d checks, %0d failures, %0d model errors expected and seen", checks,
+             failures, error_count);
+    if (failures != 0) $fatal(1, "dev selftest failed");
+    $finish;
+  end
+
+  initial begin
+    #2_000_000_000;
+    $fatal(1, "dev selftest timed out");
+  end
+
+endmodule

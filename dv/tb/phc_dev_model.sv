@@ -1,0 +1,813 @@
+`timescale 1ps / 1ps
+
+module phc_dev_model #(
+    parameter int PC = 0
+) (
+    input logic clk,
+    input logic dev_reset_n,
+    input logic row_valid,
+    input logic [3:0] row_type,
+    input logic [1:0] row_bg,
+    input logic [1:0] row_ba,
+    input logic [14:0] row_addr,
+    input logic col_valid,
+    input logic [1:0] col_type,
+    input logic [1:0] col_bg,
+    input logic [1:0] col_ba,
+    input logic [3:0] col_addr,
+    input logic wdata_valid,
+    input logic [255:0] wdata,
+    input logic [31:0] wstrb,
+    output logic rdata_valid,
+    output logic [255:0] rdata,
+    input logic temp_hot,
+    input logic [1:0] point
+);
+  import phc_dev_pkg::*;
+
+  `include "phc_defs.vh"
+
+  // Cycles are counted in clock edges. A command is stamped with the edge that samples it,
+  // so its write beat 0 is sampled WL edges later and its read beat 0 is driven RL-1 edges
+  // later, which puts it on the bus exactly RL cycles after the command.
+
+  localparam int NEVER = -(1 << 28);
+  localparam longint HOT_SYNC_PS = 40_000;
+
+  typedef enum int {
+    POWER_ACTIVE,
+    POWER_DOWN,
+    SELF_REFRESH
+  } power_state_t;
+
+  typedef struct {
+    logic [23:0] key;
+    int issued;
+  } write_beat_t;
+
+  // table and refresh configuration in force
+  phc_timing_t tbl = RESET_TABLE_P0;
+  phc_timing_t sre_tbl = RESET_TABLE_P0;
+  int postpone = 8;
+  int refresh_mode = REF_PER_BANK;
+  int postpone_next = 8;
+  int refresh_mode_next = REF_PER_BANK;
+
+  // device state
+  int cycle = 0;
+  bit in_reset = 1'b1;
+  power_state_t power = POWER_ACTIVE;
+  logic [1:0] last_point = 2'd0;
+  longint last_edge_ps = 0;
+  bit hot_q = 1'b0;
+
+  bit bank_open[NUM_BANKS];
+  logic [14:0] bank_row[NUM_BANKS];
+  int t_act[NUM_BANKS];
+  int t_pre[NUM_BANKS];
+  int t_rd[NUM_BANKS];
+  int t_wr[NUM_BANKS];
+  int t_refpb[NUM_BANKS];
+  int t_act_bg[4];
+  int t_rd_bg[4];
+  int t_wr_bg[4];
+  int act_history[4];
+  int t_rd_any;
+  int t_wr_any;
+  int t_refab;
+  int t_mrs;
+  int t_pde;
+  int t_pdx;
+  int t_sre;
+  int t_srx;
+
+  logic [255:0] mem[bit [23:0]];
+  logic [255:0] read_beats[int];
+  write_beat_t write_beats[int];
+  logic [7:0] mode_reg[8];
+
+  // refresh requirement state, weighted picoseconds
+  longint demand_ps[NUM_BANKS];
+  bit hot_seen[NUM_BANKS];
+  int hot_rises[NUM_BANKS];
+  bit gap_flagged[NUM_BANKS];
+  longint forced_close_max_ps = 0;
+
+  // counters for the tests
+  int unsigned errors = 0;
+  int unsigned row_count[16];
+  int unsigned col_count[4];
+  int unsigned refpb_count[NUM_BANKS];
+  int unsigned refresh_count[NUM_BANKS];
+  int unsigned write_beat_count = 0;
+  int unsigned read_beat_count = 0;
+  longint refresh_gap_max_ps[NUM_BANKS];
+
+  initial begin
+    rdata_valid = 1'b0;
+    rdata = '0;
+    clear_counters();
+    clear_device();
+  end
+
+  // names for messages
+  function automatic string row_name(logic [3:0] t);
+    case (t)
+      PHC_ROW_ACT: return "ACT";
+      PHC_ROW_PRE: return "PRE";
+      PHC_ROW_PREA: return "PREA";
+      PHC_ROW_REFAB: return "REFab";
+      PHC_ROW_REFPB: return "REFpb";
+      PHC_ROW_MRS: return "MRS";
+      PHC_ROW_PDE: return "PDE";
+      PHC_ROW_PDX: return "PDX";
+      PHC_ROW_SRE: return "SRE";
+      PHC_ROW_SRX: return "SRX";
+      default: return $sformatf("row type %0d", t);
+    endcase
+  endfunction
+
+  function automatic string col_name(logic [1:0] t);
+    case (t)
+      PHC_COL_RD: return "RD";
+      PHC_COL_RDA: return "RDA";
+      PHC_COL_WR: return "WR";
+      default: return "WRA";
+    endcase
+  endfunction
+
+  function automatic string bank_name(int b);
+    if (b < 0) return "";
+    return $sformatf(" bank %0d (bg %0d ba %0d)", b, b / 4, b % 4);
+  endfunction
+
+  function automatic void fail(string rule, string text);
+    errors++;
+    report_error(rule, $sformatf("pc%0d cycle %0d: %s", PC, cycle, text));
+  endfunction
+
+  // spacing check: the command at this cycle must come at least spacing after since
+  function automatic void need(string rule, string command, int b, int since, int spacing,
+                               string after, int other = -1);
+    if (cycle - since < spacing)
+      fail(rule, $sformatf(
+           "%s%s is %0d cycles after %s%s, needs %0d",
+           command,
+           bank_name(
+               b
+           ),
+           cycle - since,
+           after,
+           other < 0 ? "" : $sformatf(
+               " %0d", other
+           ),
+           spacing
+           ));
+  endfunction
+
+  function automatic logic [23:0] data_key(int b, logic [14:0] row, logic [3:0] col, bit beat);
+    return {b[3:0], row, col, beat};
+  endfunction
+
+  function automatic logic [255:0] stored_beat(logic [23:0] key);
+    if (mem.exists(key)) return mem[key];
+    return unwritten_beat(PC, key[23:20], key[19:5], key[4:1], key[0]);
+  endfunction
+
+  function automatic logic [511:0] peek_unit(int b, int row, int col);
+    return {
+      stored_beat(data_key(b, 15'(row), 4'(col), 1'b1)),
+      stored_beat(data_key(b, 15'(row), 4'(col), 1'b0))
+    };
+  endfunction
+
+  function automatic void clear_counters();
+    for (int i = 0; i < 16; i++) row_count[i] = 0;
+    for (int i = 0; i < 4; i++) col_count[i] = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      refpb_count[b] = 0;
+      refresh_count[b] = 0;
+      refresh_gap_max_ps[b] = 0;
+    end
+    write_beat_count = 0;
+    read_beat_count  = 0;
+  endfunction
+
+  // refresh configuration, taken at the next configuration load like the design's
+  task automatic set_refresh_cfg(input int postpone_bound, input int mode);
+    postpone_next = postpone_bound;
+    refresh_mode_next = mode;
+  endtask
+
+  // refresh requirement
+  // The check, per bank, at every edge and so at every REF and at check_final:
+  //   demand <= (P + 1) * 3,900 ns + hot_factor * forced_close + rises * (tick / 2 + 40 ns)
+  // demand is the time since the bank's last REFab or REFpb (or since device reset release or
+  // SRX), each clock period counted twice while temp_hot is high, so a bank that was cool for
+  // half its allowance may stay hot for a quarter of it. hot_factor is 2 if temp_hot was high
+  // at any edge of the window, else 1. forced_close is the largest
+  // (REFWAIT + max(tRAS, tRTP, WL+2+tWR) + tRP + tRREFD or tRFCab) in time seen since device
+  // reset. rises counts rising edges of temp_hot in the window, and tick is 3,900/16 ns in
+  // per-bank mode and 3,900 ns in all-bank mode. A rise in mid-interval only clamps the
+  // design's running count to the half interval, which lags the weighted demand by up to half
+  // a tick, and the flag passes a synchronizer, hence the per-rise term. Self-refresh stops
+  // the count, and refresh mode off disables it.
+  function automatic longint gap_limit_ps(int b);
+    longint tick_ps;
+    tick_ps = refresh_interval_ps(refresh_mode == REF_PER_BANK, 1'b0);
+    return longint'(postpone) * REFI_PS + REFI_PS + (hot_seen[b] ? 2 : 1) * forced_close_max_ps +
+        longint'(hot_rises[b]) * (tick_ps / 2 + HOT_SYNC_PS);
+  endfunction
+
+  function automatic void restart_window(int b);
+    demand_ps[b] = 0;
+    hot_seen[b] = (temp_hot === 1'b1);
+    hot_rises[b] = 0;
+    gap_flagged[b] = 1'b0;
+  endfunction
+
+  function automatic bit refresh_checked();
+    return !in_reset && power != SELF_REFRESH && refresh_mode != REF_OFF;
+  endfunction
+
+  function automatic void check_gap(int b);
+    if (refresh_checked() && !gap_flagged[b] && demand_ps[b] > gap_limit_ps(b)) begin
+      gap_flagged[b] = 1'b1;
+      fail("refresh requirement", $sformatf(
+           "bank %0d not refreshed for %0d ps weighted (P %0d, %s mode), limit %0d ps",
+           b,
+           demand_ps[b],
+           postpone,
+           refresh_mode == REF_PER_BANK ? "per-bank" : "all-bank",
+           gap_limit_ps(
+               b
+           )
+           ));
+    end
+  endfunction
+
+  function automatic void refreshed(int b);
+    check_gap(b);
+    refresh_count[b]++;
+    if (refresh_checked() && demand_ps[b] > refresh_gap_max_ps[b])
+      refresh_gap_max_ps[b] = demand_ps[b];
+    restart_window(b);
+  endfunction
+
+  function automatic void track_refresh(longint dt);
+    longint weight;
+    int close_cycles;
+    int longest;
+    bit rise;
+
+    if (!refresh_checked()) return;
+    longest = tbl.ras;
+    if (tbl.rtp > longest) longest = tbl.rtp;
+    if (tbl.wl + 2 + tbl.wr > longest) longest = tbl.wl + 2 + tbl.wr;
+    close_cycles = tbl.refwait + longest + tbl.rp +
+        ((refresh_mode == REF_PER_BANK) ? tbl.rrefd : tbl.rfc_ab);
+    if (longint'(close_cycles) * dt > forced_close_max_ps)
+      forced_close_max_ps = longint'(close_cycles) * dt;
+
+    weight = (temp_hot === 1'b1) ? 2 : 1;
+    rise   = (temp_hot === 1'b1) && !hot_q;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      demand_ps[b] += dt * weight;
+      if (weight == 2) hot_seen[b] = 1'b1;
+      if (rise) hot_rises[b]++;
+      check_gap(b);
+    end
+  endfunction
+
+  // configuration load (device reset release and SRX)
+  function automatic void load_configuration();
+    tbl = table_store[point];
+    postpone = postpone_next;
+    refresh_mode = refresh_mode_next;
+    for (int b = 0; b < NUM_BANKS; b++) restart_window(b);
+  endfunction
+
+  function automatic void clear_device();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_open[b] = 1'b0;
+      bank_row[b] = '0;
+      t_act[b] = NEVER;
+      t_pre[b] = NEVER;
+      t_rd[b] = NEVER;
+      t_wr[b] = NEVER;
+      t_refpb[b] = NEVER;
+      restart_window(b);
+    end
+    for (int g = 0; g < 4; g++) begin
+      t_act_bg[g] = NEVER;
+      t_rd_bg[g] = NEVER;
+      t_wr_bg[g] = NEVER;
+      act_history[g] = NEVER;
+    end
+    t_rd_any = NEVER;
+    t_wr_any = NEVER;
+    t_refab = NEVER;
+    t_mrs = NEVER;
+    t_pde = NEVER;
+    t_pdx = NEVER;
+    t_sre = NEVER;
+    t_srx = NEVER;
+    power = POWER_ACTIVE;
+    mem.delete();
+    read_beats.delete();
+    write_beats.delete();
+    for (int i = 0; i < 8; i++) mode_reg[i] = '0;
+    forced_close_max_ps = 0;
+  endfunction
+
+  // rules every command obeys after MRS, PDX and SRX
+  function automatic void check_exit_rules(string command, int b);
+    need("tMRD", command, b, t_mrs, tbl.mrd, "MRS");
+    need("tXP", command, b, t_pdx, tbl.xp, "PDX");
+    need("tXS", command, b, t_srx, tbl.xs, "SRX");
+  endfunction
+
+  // bank b past every rule that lets it be precharged
+  function automatic void check_precharge(string command, int b);
+    need("tRAS", command, b, t_act[b], tbl.ras, "ACT");
+    need("tRTP", command, b, t_rd[b], tbl.rtp, "RD");
+    need("WL+2+tWR", command, b, t_wr[b], tbl.wl + 2 + tbl.wr, "WR");
+  endfunction
+
+  // every bank closed and idle, as REFab needs
+  function automatic void check_all_idle(string command);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank_open[b])
+        fail("bank state", $sformatf("%s with bank %0d open to row %0d", command, b, bank_row[b]));
+      need("tRP", command, b, t_pre[b], tbl.rp, "precharge");
+      need("tRFCpb", command, b, t_refpb[b], tbl.rfc_pb, "REFpb");
+    end
+    need("tRFCab", command, -1, t_refab, tbl.rfc_ab, "REFab");
+  endfunction
+
+  function automatic void check_data_quiet(string command);
+    need("RL+2", command, -1, t_rd_any, tbl.rl + 2, "RD");
+    need("WL+2+tWR", command, -1, t_wr_any, tbl.wl + 2 + tbl.wr, "WR");
+  endfunction
+
+  // column command
+  function automatic void check_col(logic [1:0] t, int b);
+    string command;
+    int g;
+    bit is_read;
+    command = col_name(t);
+    g = b / 4;
+    is_read = (t == PHC_COL_RD || t == PHC_COL_RDA);
+
+    if (power == POWER_DOWN)
+      fail("power state", $sformatf("%s%s during power-down", command, bank_name(b)));
+    if (power == SELF_REFRESH)
+      fail("power state", $sformatf("%s%s during self-refresh", command, bank_name(b)));
+    if (!bank_open[b]) fail("bank state", $sformatf("%s to closed%s", command, bank_name(b)));
+    check_exit_rules(command, b);
+
+    if (is_read) begin
+      need("tRCDRD", command, b, t_act[b], tbl.rcd_rd, "ACT");
+      for (int h = 0; h < 4; h++) begin
+        if (h == g) begin
+          need("tCCD_L", command, b, t_rd_bg[h], tbl.ccd_l, "RD in the same bank group");
+          need("WL+2+tWTR_L", command, b, t_wr_bg[h], tbl.wl + 2 + tbl.wtr_l,
+               "WR in the same bank group");
+        end else begin
+          need("tCCD_S", command, b, t_rd_bg[h], tbl.ccd_s, "RD in bank group", h);
+          need("WL+2+tWTR_S", command, b, t_wr_bg[h], tbl.wl + 2 + tbl.wtr_s, "WR in bank group",
+               h);
+        end
+      end
+    end else begin
+      need("tRCDWR", command, b, t_act[b], tbl.rcd_wr, "ACT");
+      need("tRTW", command, b, t_rd_any, tbl.rtw, "RD");
+      for (int h = 0; h < 4; h++) begin
+        if (h == g) need("tCCD_L", command, b, t_wr_bg[h], tbl.ccd_l, "WR in the same bank group");
+        else need("tCCD_S", command, b, t_wr_bg[h], tbl.ccd_s, "WR in bank group", h);
+      end
+    end
+  endfunction
+
+  function automatic void apply_col(logic [1:0] t, int b, logic [3:0] col);
+    int g;
+    int auto_pre;
+    logic [23:0] key;
+    g = b / 4;
+    col_count[t]++;
+
+    if (t == PHC_COL_RD || t == PHC_COL_RDA) begin
+      t_rd[b] = cycle;
+      t_rd_bg[g] = cycle;
+      t_rd_any = cycle;
+      for (int beat = 0; beat < 2; beat++) begin
+        int due;
+        due = cycle + tbl.rl - 1 + beat;
+        key = data_key(b, bank_row[b], col, beat[0]);
+        if (read_beats.exists(due))
+          fail("read data bus", $sformatf(
+               "%s%s beat %0d collides with an earlier read's beat", col_name(t), bank_name(b), beat
+               ));
+        read_beats[due] = stored_beat(key);
+      end
+      if (t == PHC_COL_RDA && bank_open[b]) begin
+        auto_pre = cycle + tbl.rtp;
+        if (t_act[b] + tbl.ras > auto_pre) auto_pre = t_act[b] + tbl.ras;
+        if (auto_pre - t_wr[b] < tbl.wl + 2 + tbl.wr)
+          fail("WL+2+tWR", $sformatf(
+               "RDA%s auto-precharge at cycle %0d, %0d cycles after WR, needs %0d",
+               bank_name(
+                   b
+               ),
+               auto_pre,
+               auto_pre - t_wr[b],
+               tbl.wl + 2 + tbl.wr
+               ));
+        bank_open[b] = 1'b0;
+        t_pre[b] = auto_pre;
+      end
+    end else begin
+      t_wr[b] = cycle;
+      t_wr_bg[g] = cycle;
+      t_wr_any = cycle;
+      for (int beat = 0; beat < 2; beat++) begin
+        int due;
+        due = cycle + tbl.wl + beat;
+        if (write_beats.exists(due))
+          fail("write data bus", $sformatf(
+               "%s%s beat %0d is due with an earlier write's beat", col_name(t), bank_name(b), beat
+               ));
+        write_beats[due] = '{key: data_key(b, bank_row[b], col, beat[0]), issued: cycle};
+      end
+      if (t == PHC_COL_WRA && bank_open[b]) begin
+        auto_pre = cycle + tbl.wl + 2 + tbl.wr;
+        if (t_act[b] + tbl.ras > auto_pre) auto_pre = t_act[b] + tbl.ras;
+        if (auto_pre - t_rd[b] < tbl.rtp)
+          fail("tRTP", $sformatf(
+               "WRA%s auto-precharge at cycle %0d, %0d cycles after RD, needs %0d",
+               bank_name(
+                   b
+               ),
+               auto_pre,
+               auto_pre - t_rd[b],
+               tbl.rtp
+               ));
+        bank_open[b] = 1'b0;
+        t_pre[b] = auto_pre;
+      end
+    end
+  endfunction
+
+  // row command
+  function automatic void check_row(logic [3:0] t, int b, logic [14:0] addr);
+    string command;
+    int g;
+    command = row_name(t);
+    g = b / 4;
+
+    if (t > PHC_ROW_SRX) begin
+      fail("row type", $sformatf("unknown %s", command));
+      return;
+    end
+
+    if (power == POWER_DOWN && t != PHC_ROW_PDX)
+      fail("power state", $sformatf("%s during power-down", command));
+    if (power == SELF_REFRESH && t != PHC_ROW_SRX)
+      fail("power state", $sformatf("%s during self-refresh", command));
+    if (t == PHC_ROW_PDX && power != POWER_DOWN) fail("power state", "PDX outside power-down");
+    if (t == PHC_ROW_SRX && power != SELF_REFRESH) fail("power state", "SRX outside self-refresh");
+
+    case (t)
+      PHC_ROW_PDX: need("tPD", command, -1, t_pde, tbl.pd, "PDE");
+      PHC_ROW_SRX: need("tCKESR", command, -1, t_sre, sre_tbl.ckesr, "SRE");
+      default:
+      check_exit_rules(command,
+                       (t == PHC_ROW_ACT || t == PHC_ROW_PRE || t == PHC_ROW_REFPB) ? b : -1);
+    endcase
+
+    case (t)
+      PHC_ROW_ACT: begin
+        if (bank_open[b])
+          fail("bank state", $sformatf("ACT%s already open to row %0d", bank_name(b), bank_row[b]));
+        need("tRP", command, b, t_pre[b], tbl.rp, "precharge");
+        need("tRC", command, b, t_act[b], tbl.rc, "ACT");
+        need("tRFCpb", command, b, t_refpb[b], tbl.rfc_pb, "REFpb");
+        need("tRFCab", command, b, t_refab, tbl.rfc_ab, "REFab");
+        for (int h = 0; h < 4; h++) begin
+          if (h == g)
+            need("tRRD_L", command, b, t_act_bg[h], tbl.rrd_l, "ACT in the same bank group");
+          else need("tRRD_S", command, b, t_act_bg[h], tbl.rrd_s, "ACT in bank group", h);
+        end
+        for (int c = 0; c < NUM_BANKS; c++)
+        if (c != b) need("tRREFD", command, b, t_refpb[c], tbl.rrefd, "REFpb of bank", c);
+        need("tFAW", command, b, act_history[0], tbl.faw, "the fourth ACT before it");
+      end
+
+      PHC_ROW_PRE: begin
+        if (!bank_open[b]) fail("bank state", $sformatf("PRE to closed%s", bank_name(b)));
+        else check_precharge(command, b);
+      end
+
+      PHC_ROW_PREA: begin
+        for (int c = 0; c < NUM_BANKS; c++) if (bank_open[c]) check_precharge(command, c);
+      end
+
+      PHC_ROW_REFPB: begin
+        if (bank_open[b])
+          fail("bank state", $sformatf("REFpb%s open to row %0d", bank_name(b), bank_row[b]));
+        need("tRP", command, b, t_pre[b], tbl.rp, "precharge");
+        need("tRFCpb", command, b, t_refpb[b], tbl.rfc_pb, "REFpb of the same bank");
+        need("tRFCab", command, b, t_refab, tbl.rfc_ab, "REFab");
+        for (int c = 0; c < NUM_BANKS; c++) begin
+          if (c != b) begin
+            need("tRREFD", command, b, t_refpb[c], tbl.rrefd, "REFpb of bank", c);
+            need("tRRD_S", command, b, t_act[c], tbl.rrd_s, "ACT of bank", c);
+          end
+        end
+      end
+
+      PHC_ROW_REFAB: check_all_idle(command);
+
+      PHC_ROW_MRS: begin
+        check_all_idle(command);
+        if (int'(addr[PHC_MR_IDX_LSB+:PHC_MR_IDX_W]) >= PHC_MR_NUM)
+          fail("MRS", $sformatf(
+               "mode register %0d does not exist", addr[PHC_MR_IDX_LSB+:PHC_MR_IDX_W]));
+      end
+
+      PHC_ROW_PDE: check_data_quiet(command);
+
+      PHC_ROW_SRE: begin
+        check_all_idle(command);
+        check_data_quiet(command);
+      end
+
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void apply_row(logic [3:0] t, int b, logic [14:0] addr);
+    int g;
+    g = b / 4;
+    if (t > PHC_ROW_SRX) return;
+    row_count[t]++;
+
+    case (t)
+      PHC_ROW_ACT: begin
+        bank_open[b] = 1'b1;
+        bank_row[b] = addr;
+        t_act[b] = cycle;
+        t_act_bg[g] = cycle;
+        for (int i = 0; i < 3; i++) act_history[i] = act_history[i+1];
+        act_history[3] = cycle;
+      end
+
+      PHC_ROW_PRE: begin
+        if (bank_open[b]) begin
+          bank_open[b] = 1'b0;
+          t_pre[b] = cycle;
+        end
+      end
+
+      PHC_ROW_PREA: begin
+        for (int c = 0; c < NUM_BANKS; c++) begin
+          if (bank_open[c]) begin
+            bank_open[c] = 1'b0;
+            t_pre[c] = cycle;
+          end
+        end
+      end
+
+      PHC_ROW_REFPB: begin
+        t_refpb[b] = cycle;
+        refpb_count[b]++;
+        refreshed(b);
+      end
+
+      PHC_ROW_REFAB: begin
+        t_refab = cycle;
+        for (int c = 0; c < NUM_BANKS; c++) refreshed(c);
+      end
+
+      PHC_ROW_MRS: begin
+        t_mrs = cycle;
+        if (int'(addr[PHC_MR_IDX_LSB+:PHC_MR_IDX_W]) < PHC_MR_NUM)
+          mode_reg[addr[PHC_MR_IDX_LSB+:3]] = addr[PHC_MR_VAL_LSB+:PHC_MR_VAL_W];
+      end
+
+      PHC_ROW_PDE: begin
+        power = POWER_DOWN;
+        t_pde = cycle;
+      end
+
+      PHC_ROW_PDX: begin
+        power = POWER_ACTIVE;
+        t_pdx = cycle;
+      end
+
+      PHC_ROW_SRE: begin
+        for (int c = 0; c < NUM_BANKS; c++) check_gap(c);
+        power   = SELF_REFRESH;
+        t_sre   = cycle;
+        sre_tbl = tbl;
+      end
+
+      PHC_ROW_SRX: begin
+        power = POWER_ACTIVE;
+        t_srx = cycle;
+        load_configuration();
+      end
+
+      default: ;
+    endcase
+  endfunction
+
+  // write data of the WR commands due this cycle
+  function automatic void take_write_data();
+    write_beat_t due;
+    logic [255:0] merged;
+    if (write_beats.exists(cycle)) begin
+      due = write_beats[cycle];
+      write_beats.delete(cycle);
+      if (wdata_valid !== 1'b1) begin
+        fail("write data", $sformatf(
+             "beat %0d of WR at cycle %0d%s missing at WL%s",
+             due.key[0],
+             due.issued,
+             bank_name(
+                 int'(due.key[23:20])
+             ),
+             due.key[0] ? "+1" : ""
+             ));
+        return;
+      end
+      merged = stored_beat(due.key);
+      for (int i = 0; i < 32; i++) begin
+        if (wstrb[i] === 1'b1) begin
+          if ($isunknown(wdata[8*i+:8]))
+            fail("write data", $sformatf(
+                 "unknown value in written byte %0d of WR at cycle %0d", i, due.issued));
+          merged[8*i+:8] = wdata[8*i+:8];
+        end else if (wstrb[i] !== 1'b0) begin
+          fail("write data", $sformatf("unknown strobe %0d of WR at cycle %0d", i, due.issued));
+        end
+      end
+      mem[due.key] = merged;
+      write_beat_count++;
+    end else if (wdata_valid === 1'b1) begin
+      fail("write data", "write beat with no WR due at this cycle");
+    end else if (wdata_valid !== 1'b0) begin
+      fail("write data", "unknown write data valid");
+    end
+  endfunction
+
+  // clock edge
+  always @(posedge clk) begin
+    longint now;
+    longint dt;
+    int row_bank;
+    int col_bank;
+    bit row_on;
+    bit col_on;
+
+    cycle++;
+    now = $time;
+    dt = now - last_edge_ps;
+    last_edge_ps = now;
+
+    if (dev_reset_n !== 1'b1) begin
+      // a device reset comes only with a controller reset, which also resets the registers
+      if (!in_reset) begin
+        in_reset = 1'b1;
+        clear_device();
+        table_store_reset();
+        postpone_next = 8;
+        refresh_mode_next = REF_PER_BANK;
+      end
+      if (row_valid === 1'b1)
+        fail("device reset", $sformatf("%s during device reset", row_name(row_type)));
+      if (col_valid === 1'b1)
+        fail("device reset", $sformatf("%s during device reset", col_name(col_type)));
+      if (wdata_valid === 1'b1) fail("device reset", "write beat during device reset");
+      last_point = point;
+      hot_q = (temp_hot === 1'b1);
+      rdata_valid <= 1'b0;
+    end else begin
+      if (in_reset) begin
+        in_reset = 1'b0;
+        clear_device();
+        load_configuration();
+        last_point = point;
+      end
+
+      // clock changes only while the device cannot see them
+      if (point !== last_point) begin
+        if (power != SELF_REFRESH)
+          fail("clock change", $sformatf(
+               "point %0d to %0d outside self-refresh and device reset", last_point, point));
+        last_point = point;
+      end
+
+      track_refresh(dt);
+      hot_q = (temp_hot === 1'b1);
+
+      take_write_data();
+
+      // sample the command buses
+      row_on = 1'b0;
+      col_on = 1'b0;
+      if (row_valid === 1'b1) begin
+        row_on = 1'b1;
+        if ($isunknown({row_type, row_bg, row_ba, row_addr})) begin
+          fail("unknown field", "row command with unknown type, bank or address");
+          row_on = 1'b0;
+        end
+      end else if (row_valid !== 1'b0) begin
+        fail("unknown field", "unknown row command valid");
+      end
+      if (col_valid === 1'b1) begin
+        col_on = 1'b1;
+        if ($isunknown({col_type, col_bg, col_ba, col_addr})) begin
+          fail("unknown field", "column command with unknown type, bank or column");
+          col_on = 1'b0;
+        end
+      end else if (col_valid !== 1'b0) begin
+        fail("unknown field", "unknown column command valid");
+      end
+      row_bank = int'({row_bg, row_ba});
+      col_bank = int'({col_bg, col_ba});
+
+      // both checked against the state before this cycle
+      if (row_on && col_on) begin
+        if ((row_type == PHC_ROW_ACT || row_type == PHC_ROW_PRE || row_type == PHC_ROW_REFPB) &&
+            row_bank == col_bank)
+          fail("one bank per cycle", $sformatf(
+               "%s and %s to%s in one cycle",
+               row_name(
+                   row_type
+               ),
+               col_name(
+                   col_type
+               ),
+               bank_name(
+                   row_bank
+               )
+               ));
+        if (row_type == PHC_ROW_PREA || row_type == PHC_ROW_REFAB || row_type == PHC_ROW_MRS ||
+            row_type == PHC_ROW_PDE || row_type == PHC_ROW_SRE)
+          fail("one bank per cycle", $sformatf(
+               "%s beside %s%s in one cycle",
+               row_name(
+                   row_type
+               ),
+               col_name(
+                   col_type
+               ),
+               bank_name(
+                   col_bank
+               )
+               ));
+      end
+      if (col_on) check_col(col_type, col_bank);
+      if (row_on) check_row(row_type, row_bank, row_addr);
+      if (col_on) apply_col(col_type, col_bank, col_addr);
+      if (row_on) apply_row(row_type, row_bank, row_addr);
+
+      // read data of earlier RD commands
+      if (read_beats.exists(cycle)) begin
+        rdata_valid <= 1'b1;
+        rdata <= read_beats[cycle];
+        read_beats.delete(cycle);
+        read_beat_count++;
+      end else begin
+        rdata_valid <= 1'b0;
+      end
+    end
+  end
+
+  // end of test
+  task automatic check_final();
+    longint longest_gap;
+    longest_gap = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      check_gap(b);
+      if (refresh_gap_max_ps[b] > longest_gap) longest_gap = refresh_gap_max_ps[b];
+    end
+    if (write_beats.size() != 0)
+      $display(
+          "NOTE pc%0d: %0d write beats still due at the end of the test", PC, write_beats.size()
+      );
+    if (read_beats.size() != 0)
+      $display(
+          "NOTE pc%0d: %0d read beats still due at the end of the test", PC, read_beats.size()
+      );
+    $display(
+        "pc%0d device: ACT %0d PRE %0d PREA %0d REFab %0d REFpb %0d MRS %0d PDE %0d SRE %0d RD %0d RDA %0d WR %0d WRA %0d errors %0d",
+        PC, row_count[PHC_ROW_ACT], row_count[PHC_ROW_PRE], row_count[PHC_ROW_PREA],
+        row_count[PHC_ROW_REFAB], row_count[PHC_ROW_REFPB], row_count[PHC_ROW_MRS],
+        row_count[PHC_ROW_PDE], row_count[PHC_ROW_SRE], col_count[PHC_COL_RD],
+        col_count[PHC_COL_RDA], col_count[PHC_COL_WR], col_count[PHC_COL_WRA], errors);
+    $display("pc%0d device: longest weighted refresh gap %0d ns", PC, longest_gap / 1000);
+  endtask
+
+endmodule
