@@ -1,0 +1,2 @@
+rtl/sch/phc_sch_queue.v
+rtl/sch/phc_sch.v
