@@ -138,6 +138,22 @@ module phc_fe (
   wire phc_fe_map_mode = phc_fpu_cfg[PHC_C_MAP_MODE_LSB];
   wire [PHC_C_HASH_W-1:0] phc_fe_hash = phc_fpu_cfg[PHC_C_HASH_LSB+:PHC_C_HASH_W];
 
+  wire phc_fe_rd_want;
+  wire phc_fe_wr_want;
+  reg phc_fe_turn_rd_q;
+
+  // one unit per cycle into the schedulers, alternating when both paths have one
+  wire phc_fe_rd_hold = phc_fe_wr_want & ~phc_fe_turn_rd_q;
+  wire phc_fe_wr_hold = phc_fe_rd_want & phc_fe_turn_rd_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_fe_turn_rd_q <= 1'b0;
+    end else if (phc_fe_rd_want && phc_fe_wr_want) begin
+      phc_fe_turn_rd_q <= ~phc_fe_turn_rd_q;
+    end
+  end
+
   wire phc_fe_wr_decerr;
   wire phc_fe_wr_busy;
   wire phc_fe_wr_pending;
@@ -149,6 +165,8 @@ module phc_fe (
       .clk                (clk),
       .rst_n              (rst_n),
       .phc_fe_wr_enable   (phc_fpu_fe_enable),
+      .phc_fe_wr_hold     (phc_fe_wr_hold),
+      .phc_fe_wr_want     (phc_fe_wr_want),
       .phc_fe_wr_map_mode (phc_fe_map_mode),
       .phc_fe_wr_hash     (phc_fe_hash),
       .phc_axi_awid       (phc_axi_awid),
@@ -185,6 +203,8 @@ module phc_fe (
       .clk               (clk),
       .rst_n             (rst_n),
       .phc_fe_rd_enable  (phc_fpu_fe_enable),
+      .phc_fe_rd_hold    (phc_fe_rd_hold),
+      .phc_fe_rd_want    (phc_fe_rd_want),
       .phc_fe_rd_map_mode(phc_fe_map_mode),
       .phc_fe_rd_hash    (phc_fe_hash),
       .phc_axi_arid      (phc_axi_arid),

@@ -2,6 +2,8 @@ module phc_fe_rd (
     clk,
     rst_n,
     phc_fe_rd_enable,
+    phc_fe_rd_hold,
+    phc_fe_rd_want,
     phc_fe_rd_map_mode,
     phc_fe_rd_hash,
     phc_axi_arid,
@@ -40,6 +42,8 @@ module phc_fe_rd (
   input wire clk;
   input wire rst_n;
   input wire phc_fe_rd_enable;
+  input wire phc_fe_rd_hold;
+  output wire phc_fe_rd_want;
   input wire phc_fe_rd_map_mode;
   input wire [PHC_C_HASH_W-1:0] phc_fe_rd_hash;
 
@@ -118,8 +122,9 @@ module phc_fe_rd (
   wire [PHC_RSLOT_W-1:0] phc_fe_rd_unit_slot =
       phc_fe_rd_slot_next[phc_fe_rd_unit_pc*PHC_RSLOT_W+:PHC_RSLOT_W];
 
-  assign phc_fe_rd_step = phc_fe_rd_enable & phc_fe_rd_unit_valid &
+  assign phc_fe_rd_want = phc_fe_rd_enable & phc_fe_rd_unit_valid &
       phc_fe_rd_slot_avail[phc_fe_rd_unit_pc];
+  assign phc_fe_rd_step = phc_fe_rd_want & ~phc_fe_rd_hold;
 
   genvar p;
   generate

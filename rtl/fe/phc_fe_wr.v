@@ -2,6 +2,8 @@ module phc_fe_wr (
     clk,
     rst_n,
     phc_fe_wr_enable,
+    phc_fe_wr_hold,
+    phc_fe_wr_want,
     phc_fe_wr_map_mode,
     phc_fe_wr_hash,
     phc_axi_awid,
@@ -47,6 +49,8 @@ module phc_fe_wr (
   input wire clk;
   input wire rst_n;
   input wire phc_fe_wr_enable;
+  input wire phc_fe_wr_hold;
+  output wire phc_fe_wr_want;
   input wire phc_fe_wr_map_mode;
   input wire [PHC_C_HASH_W-1:0] phc_fe_wr_hash;
 
@@ -137,7 +141,9 @@ module phc_fe_wr (
   wire [PHC_WSLOT_W-1:0] phc_fe_wr_beat_slot =
       phc_fe_wr_slot_next[phc_fe_wr_beat_pc*PHC_WSLOT_W+:PHC_WSLOT_W];
 
-  assign phc_axi_wready = phc_fe_wr_enable & phc_fe_wr_beat_valid &
+  assign phc_fe_wr_want = phc_axi_wvalid & phc_fe_wr_enable & phc_fe_wr_beat_valid &
+      (phc_fe_wr_beat_err | phc_fe_wr_slot_avail[phc_fe_wr_beat_pc]);
+  assign phc_axi_wready = phc_fe_wr_enable & phc_fe_wr_beat_valid & ~phc_fe_wr_hold &
       (phc_fe_wr_beat_err | phc_fe_wr_slot_avail[phc_fe_wr_beat_pc]);
   assign phc_fe_wr_w_accept = phc_axi_wvalid & phc_axi_wready;
 
