@@ -1,0 +1,1 @@
+rtl/fpu/phc_fpu.v

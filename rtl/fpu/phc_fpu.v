@@ -1,0 +1,441 @@
+module phc_fpu (
+    clk,
+    rst_n,
+    phc_regs_tbl,
+    phc_regs_cfg,
+    phc_regs_switch_req,
+    phc_regs_switch_point,
+    phc_fpu_switch_busy,
+    phc_fpu_tbl,
+    phc_fpu_cfg,
+    phc_fpu_fe_enable,
+    phc_fpu_sch_hold,
+    phc_fpu_ref_run,
+    phc_fpu_ref_restart,
+    phc_fpu_btt_reset,
+    phc_fpu_row_valid,
+    phc_fpu_row_type,
+    phc_fpu_row_addr,
+    phc_btt_pde_ok,
+    phc_btt_pdx_ok,
+    phc_btt_sre_ok,
+    phc_btt_srx_ok,
+    phc_btt_mrs_ok,
+    phc_btt_prea_ok,
+    phc_fe_quiet,
+    phc_fe_busy,
+    phc_fe_port_valid,
+    phc_sch_empty,
+    phc_rrp_irf_empty,
+    phc_ref_debt,
+    phc_clk_ack_sync,
+    phc_clk_ack_point,
+    phc_clk_req,
+    phc_clk_point,
+    phc_dev_reset_n,
+    phc_fpu_point,
+    phc_fpu_state,
+    phc_fpu_init_done,
+    phc_fpu_pd,
+    phc_fpu_sr
+);
+
+  // shared constants, not all of them are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "phc_defs.vh"
+  `include "phc_table.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [3*PHC_TBL_W-1:0] phc_regs_tbl;
+  input wire [PHC_CFG_W-1:0] phc_regs_cfg;
+  input wire phc_regs_switch_req;
+  input wire [1:0] phc_regs_switch_point;
+  output wire phc_fpu_switch_busy;
+  output wire [PHC_TBL_W-1:0] phc_fpu_tbl;
+  output wire [PHC_CFG_W-1:0] phc_fpu_cfg;
+  output wire phc_fpu_fe_enable;
+  output wire phc_fpu_sch_hold;
+  output wire phc_fpu_ref_run;
+  output wire phc_fpu_ref_restart;
+  output wire phc_fpu_btt_reset;
+  output wire phc_fpu_row_valid;
+  output wire [3:0] phc_fpu_row_type;
+  output wire [14:0] phc_fpu_row_addr;
+  input wire [1:0] phc_btt_pde_ok;
+  input wire [1:0] phc_btt_pdx_ok;
+  input wire [1:0] phc_btt_sre_ok;
+  input wire [1:0] phc_btt_srx_ok;
+  input wire [1:0] phc_btt_mrs_ok;
+  input wire [1:0] phc_btt_prea_ok;
+  input wire phc_fe_quiet;
+  input wire phc_fe_busy;
+  input wire phc_fe_port_valid;
+  input wire [1:0] phc_sch_empty;
+  input wire [1:0] phc_rrp_irf_empty;
+  input wire [9:0] phc_ref_debt;
+  input wire phc_clk_ack_sync;
+  input wire [1:0] phc_clk_ack_point;
+  output wire phc_clk_req;
+  output wire [1:0] phc_clk_point;
+  output wire phc_dev_reset_n;
+  output wire [1:0] phc_fpu_point;
+  output wire [3:0] phc_fpu_state;
+  output wire phc_fpu_init_done;
+  output wire phc_fpu_pd;
+  output wire phc_fpu_sr;
+
+
+
+  localparam [3:0] S_INIT_CLOCK = 4'd0;
+  localparam [3:0] S_INIT_RESET = 4'd1;
+  localparam [3:0] S_INIT_RELEASE = 4'd2;
+  localparam [3:0] S_MRS = 4'd3;
+  localparam [3:0] S_RUN = 4'd4;
+  localparam [3:0] S_DRAIN = 4'd5;
+  localparam [3:0] S_PREA = 4'd6;
+  localparam [3:0] S_SRE = 4'd7;
+  localparam [3:0] S_SR_CLOCK = 4'd8;
+  localparam [3:0] S_SRX = 4'd9;
+  localparam [3:0] S_PD_ENTER = 4'd10;
+  localparam [3:0] S_PD = 4'd11;
+
+  localparam [1:0] HS_IDLE = 2'd0;
+  localparam [1:0] HS_WAIT = 2'd1;
+  localparam [1:0] HS_DONE = 2'd2;
+
+  localparam [1:0] DRAIN_SETTLE = 2'd3;
+  localparam [2:0] MR_LAST = 3'd7;
+
+  reg [3:0] phc_fpu_state_q;
+  reg [PHC_TBL_W-1:0] phc_fpu_tbl_q;
+  reg [PHC_CFG_W-1:0] phc_fpu_cfg_q;
+  reg [PHC_POINT_W-1:0] phc_fpu_point_q;
+  reg phc_fpu_switch_pending_q;
+  reg phc_fpu_switching_q;
+  reg [PHC_POINT_W-1:0] phc_fpu_target_q;
+  reg phc_fpu_fe_enable_q;
+  reg phc_fpu_hold_q;
+  reg phc_fpu_ref_run_q;
+  reg phc_fpu_ref_restart_q;
+  reg phc_fpu_btt_reset_q;
+  reg phc_fpu_dev_reset_n_q;
+  reg phc_fpu_init_done_q;
+  reg phc_fpu_pd_q;
+  reg phc_fpu_sr_q;
+  reg phc_fpu_clk_req_q;
+  reg [PHC_POINT_W-1:0] phc_fpu_clk_point_q;
+  reg [1:0] phc_fpu_hs_q;
+  reg [PHC_C_RESET_HOLD_W-1:0] phc_fpu_hold_cnt_q;
+  reg [2:0] phc_fpu_mr_idx_q;
+  reg [1:0] phc_fpu_drain_wait_q;
+  reg phc_fpu_drain_q;
+  reg phc_fpu_idle_q;
+  reg [PHC_C_PD_IDLE_W-1:0] phc_fpu_idle_cnt_q;
+
+  // active configuration fields
+  wire phc_fpu_pd_en = phc_fpu_cfg_q[PHC_C_PD_EN_LSB];
+  wire [PHC_C_PD_IDLE_W-1:0] phc_fpu_pd_idle = phc_fpu_cfg_q[PHC_C_PD_IDLE_LSB+:PHC_C_PD_IDLE_W];
+  wire [PHC_C_RESET_HOLD_W-1:0] phc_fpu_reset_hold =
+      phc_fpu_cfg_q[PHC_C_RESET_HOLD_LSB+:PHC_C_RESET_HOLD_W];
+
+  // drain and idle conditions
+  wire phc_fpu_debt0_paid = phc_ref_debt[PHC_DEBT_W-1] ||
+      (phc_ref_debt[0+:PHC_DEBT_W] == {PHC_DEBT_W{1'b0}});
+  wire phc_fpu_debt1_paid = phc_ref_debt[2*PHC_DEBT_W-1] ||
+      (phc_ref_debt[PHC_DEBT_W+:PHC_DEBT_W] == {PHC_DEBT_W{1'b0}});
+  wire phc_fpu_empty = (&phc_sch_empty) && (&phc_rrp_irf_empty) && phc_fpu_debt0_paid &&
+      phc_fpu_debt1_paid;
+  wire phc_fpu_drain_now = phc_fe_quiet && phc_fpu_empty;
+  wire phc_fpu_idle_now = !phc_fe_port_valid && !phc_fe_busy && phc_fpu_empty;
+
+  // producers register their flags with different lags, so the drain must hold two cycles running
+  wire phc_fpu_drain_done = (phc_fpu_state_q == S_DRAIN) && (phc_fpu_drain_wait_q == DRAIN_SETTLE) &&
+      phc_fpu_drain_q && phc_fpu_drain_now;
+
+  wire [PHC_C_PD_IDLE_W:0] phc_fpu_idle_seen = {1'b0, phc_fpu_idle_cnt_q} + 1'b1;
+  wire phc_fpu_pd_start = (phc_fpu_state_q == S_RUN) && !phc_fpu_switch_pending_q &&
+      phc_fpu_pd_en && phc_fpu_idle_q && (phc_fpu_idle_seen >= {1'b0, phc_fpu_pd_idle});
+  wire phc_fpu_pd_leave = !phc_fpu_idle_q || phc_fpu_switch_pending_q;
+
+  // hold takes effect in the cycle of the decision
+  wire phc_fpu_hold = phc_fpu_hold_q || phc_fpu_pd_start || phc_fpu_drain_done;
+
+  // clock-change handshake
+  wire phc_fpu_hs_state = (phc_fpu_state_q == S_INIT_CLOCK) || (phc_fpu_state_q == S_SR_CLOCK);
+  wire phc_fpu_hs_allowed = (phc_fpu_state_q == S_INIT_CLOCK) || (&phc_btt_srx_ok);
+  wire phc_fpu_hs_grant = phc_fpu_hs_state && (phc_fpu_hs_q == HS_WAIT) && phc_clk_ack_sync &&
+      (phc_clk_ack_point == phc_fpu_clk_point_q);
+  wire phc_fpu_hs_finish = phc_fpu_hs_state && (phc_fpu_hs_q == HS_DONE) && !phc_clk_ack_sync;
+
+  reg [PHC_TBL_W-1:0] phc_fpu_tbl_sel;
+  always @(*) begin
+    case (phc_fpu_clk_point_q)
+      2'd1: phc_fpu_tbl_sel = phc_regs_tbl[PHC_TBL_W+:PHC_TBL_W];
+      2'd2: phc_fpu_tbl_sel = phc_regs_tbl[2*PHC_TBL_W+:PHC_TBL_W];
+      default: phc_fpu_tbl_sel = phc_regs_tbl[0+:PHC_TBL_W];
+    endcase
+  end
+
+  // power and mode-register commands
+  wire [PHC_MR_VAL_W-1:0] phc_fpu_mr_value = phc_fpu_tbl_q[PHC_T_MR_LSB+PHC_MR_VAL_W*phc_fpu_mr_idx_q+:
+      PHC_MR_VAL_W];
+
+  reg phc_fpu_cmd;
+  reg [PHC_ROW_TYPE_W-1:0] phc_fpu_cmd_type;
+  always @(*) begin
+    phc_fpu_cmd = 1'b0;
+    phc_fpu_cmd_type = PHC_ROW_MRS;
+    case (phc_fpu_state_q)
+      S_MRS: begin
+        phc_fpu_cmd = &phc_btt_mrs_ok;
+        phc_fpu_cmd_type = PHC_ROW_MRS;
+      end
+      S_PREA: begin
+        phc_fpu_cmd = &phc_btt_prea_ok;
+        phc_fpu_cmd_type = PHC_ROW_PREA;
+      end
+      S_SRE: begin
+        phc_fpu_cmd = &phc_btt_sre_ok;
+        phc_fpu_cmd_type = PHC_ROW_SRE;
+      end
+      S_SRX: begin
+        phc_fpu_cmd = &phc_btt_srx_ok;
+        phc_fpu_cmd_type = PHC_ROW_SRX;
+      end
+      S_PD_ENTER: begin
+        phc_fpu_cmd = !phc_fpu_pd_leave && (&phc_btt_pde_ok);
+        phc_fpu_cmd_type = PHC_ROW_PDE;
+      end
+      S_PD: begin
+        phc_fpu_cmd = phc_fpu_pd_leave && (&phc_btt_pdx_ok);
+        phc_fpu_cmd_type = PHC_ROW_PDX;
+      end
+      default: ;
+    endcase
+  end
+
+  wire phc_fpu_issue = phc_fpu_cmd && phc_fpu_hold_q;
+
+  // sequencer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_fpu_state_q <= S_INIT_CLOCK;
+      phc_fpu_tbl_q <= {PHC_TBL_W{1'b0}};
+      phc_fpu_cfg_q <= {PHC_CFG_W{1'b0}};
+      phc_fpu_point_q <= {PHC_POINT_W{1'b0}};
+      phc_fpu_switch_pending_q <= 1'b0;
+      phc_fpu_switching_q <= 1'b0;
+      phc_fpu_target_q <= {PHC_POINT_W{1'b0}};
+      phc_fpu_fe_enable_q <= 1'b0;
+      phc_fpu_hold_q <= 1'b1;
+      phc_fpu_ref_run_q <= 1'b0;
+      phc_fpu_ref_restart_q <= 1'b0;
+      phc_fpu_btt_reset_q <= 1'b0;
+      phc_fpu_dev_reset_n_q <= 1'b0;
+      phc_fpu_init_done_q <= 1'b0;
+      phc_fpu_pd_q <= 1'b0;
+      phc_fpu_sr_q <= 1'b0;
+      phc_fpu_clk_req_q <= 1'b0;
+      phc_fpu_clk_point_q <= {PHC_POINT_W{1'b0}};
+      phc_fpu_hs_q <= HS_IDLE;
+      phc_fpu_hold_cnt_q <= {PHC_C_RESET_HOLD_W{1'b0}};
+      phc_fpu_mr_idx_q <= 3'd0;
+      phc_fpu_drain_wait_q <= 2'd0;
+    end else begin
+      phc_fpu_ref_restart_q <= 1'b0;
+      phc_fpu_btt_reset_q   <= 1'b0;
+
+      // switch request
+      if (phc_regs_switch_req && !phc_fpu_switching_q && phc_fpu_init_done_q) begin
+        phc_fpu_switch_pending_q <= 1'b1;
+        phc_fpu_target_q <= phc_regs_switch_point;
+      end
+
+      // request rises only after the acknowledge is seen low, so a stale one is never taken
+      if (phc_fpu_hs_state) begin
+        case (phc_fpu_hs_q)
+          HS_IDLE: begin
+            if (!phc_clk_ack_sync && phc_fpu_hs_allowed) begin
+              phc_fpu_clk_req_q <= 1'b1;
+              phc_fpu_hs_q <= HS_WAIT;
+            end
+          end
+          HS_WAIT: begin
+            if (phc_clk_ack_sync) begin
+              phc_fpu_clk_req_q <= 1'b0;
+              phc_fpu_hs_q <= phc_fpu_hs_grant ? HS_DONE : HS_IDLE;
+            end
+          end
+          default: begin
+            if (!phc_clk_ack_sync) begin
+              phc_fpu_hs_q <= HS_IDLE;
+            end
+          end
+        endcase
+      end
+
+      // configuration load
+      if (phc_fpu_hs_grant) begin
+        phc_fpu_tbl_q   <= phc_fpu_tbl_sel;
+        phc_fpu_cfg_q   <= phc_regs_cfg;
+        phc_fpu_point_q <= phc_fpu_clk_point_q;
+      end
+
+      case (phc_fpu_state_q)
+        S_INIT_CLOCK: begin
+          if (phc_fpu_hs_finish) begin
+            phc_fpu_hold_cnt_q <= phc_fpu_reset_hold;
+            phc_fpu_state_q <= S_INIT_RESET;
+          end
+        end
+
+        S_INIT_RESET: begin
+          if (phc_fpu_hold_cnt_q == {PHC_C_RESET_HOLD_W{1'b0}}) begin
+            phc_fpu_btt_reset_q <= 1'b1;
+            phc_fpu_state_q <= S_INIT_RELEASE;
+          end else begin
+            phc_fpu_hold_cnt_q <= phc_fpu_hold_cnt_q - 1'b1;
+          end
+        end
+
+        S_INIT_RELEASE: begin
+          phc_fpu_dev_reset_n_q <= 1'b1;
+          phc_fpu_mr_idx_q <= 3'd0;
+          phc_fpu_state_q <= S_MRS;
+        end
+
+        S_MRS: begin
+          if (phc_fpu_issue) begin
+            phc_fpu_mr_idx_q <= phc_fpu_mr_idx_q + 3'd1;
+            if (phc_fpu_mr_idx_q == MR_LAST) begin
+              phc_fpu_ref_restart_q <= 1'b1;
+              phc_fpu_ref_run_q <= 1'b1;
+              phc_fpu_hold_q <= 1'b0;
+              phc_fpu_fe_enable_q <= 1'b1;
+              phc_fpu_init_done_q <= 1'b1;
+              phc_fpu_switching_q <= 1'b0;
+              phc_fpu_state_q <= S_RUN;
+            end
+          end
+        end
+
+        S_RUN: begin
+          if (phc_fpu_switch_pending_q) begin
+            phc_fpu_switch_pending_q <= 1'b0;
+            phc_fpu_switching_q <= 1'b1;
+            phc_fpu_fe_enable_q <= 1'b0;
+            phc_fpu_drain_wait_q <= 2'd0;
+            phc_fpu_state_q <= S_DRAIN;
+          end else if (phc_fpu_pd_start) begin
+            phc_fpu_hold_q  <= 1'b1;
+            phc_fpu_state_q <= S_PD_ENTER;
+          end
+        end
+
+        S_DRAIN: begin
+          if (phc_fpu_drain_wait_q != DRAIN_SETTLE) begin
+            phc_fpu_drain_wait_q <= phc_fpu_drain_wait_q + 2'd1;
+          end
+          if (phc_fpu_drain_done) begin
+            phc_fpu_hold_q <= 1'b1;
+            phc_fpu_ref_run_q <= 1'b0;
+            phc_fpu_state_q <= S_PREA;
+          end
+        end
+
+        S_PREA: begin
+          if (phc_fpu_issue) begin
+            phc_fpu_state_q <= S_SRE;
+          end
+        end
+
+        S_SRE: begin
+          if (phc_fpu_issue) begin
+            phc_fpu_sr_q <= 1'b1;
+            phc_fpu_clk_point_q <= phc_fpu_target_q;
+            phc_fpu_state_q <= S_SR_CLOCK;
+          end
+        end
+
+        S_SR_CLOCK: begin
+          if (phc_fpu_hs_finish) begin
+            phc_fpu_state_q <= S_SRX;
+          end
+        end
+
+        S_SRX: begin
+          if (phc_fpu_issue) begin
+            phc_fpu_sr_q <= 1'b0;
+            phc_fpu_mr_idx_q <= 3'd0;
+            phc_fpu_state_q <= S_MRS;
+          end
+        end
+
+        S_PD_ENTER: begin
+          if (phc_fpu_pd_leave) begin
+            phc_fpu_hold_q  <= 1'b0;
+            phc_fpu_state_q <= S_RUN;
+          end else if (phc_fpu_issue) begin
+            phc_fpu_pd_q <= 1'b1;
+            phc_fpu_state_q <= S_PD;
+          end
+        end
+
+        S_PD: begin
+          if (phc_fpu_issue) begin
+            phc_fpu_pd_q <= 1'b0;
+            phc_fpu_hold_q <= 1'b0;
+            phc_fpu_state_q <= S_RUN;
+          end
+        end
+
+        default: phc_fpu_state_q <= S_INIT_CLOCK;
+      endcase
+    end
+  end
+
+  // drain and idle tracking
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_fpu_drain_q <= 1'b0;
+      phc_fpu_idle_q <= 1'b0;
+      phc_fpu_idle_cnt_q <= {PHC_C_PD_IDLE_W{1'b0}};
+    end else begin
+      phc_fpu_drain_q <= phc_fpu_drain_now;
+      phc_fpu_idle_q  <= phc_fpu_idle_now;
+      if ((phc_fpu_state_q == S_RUN) && phc_fpu_idle_q) begin
+        if (phc_fpu_idle_cnt_q != {PHC_C_PD_IDLE_W{1'b1}}) begin
+          phc_fpu_idle_cnt_q <= phc_fpu_idle_cnt_q + 1'b1;
+        end
+      end else begin
+        phc_fpu_idle_cnt_q <= {PHC_C_PD_IDLE_W{1'b0}};
+      end
+    end
+  end
+
+  // outputs
+  assign phc_fpu_switch_busy = phc_fpu_switch_pending_q || phc_fpu_switching_q;
+  assign phc_fpu_tbl = phc_fpu_tbl_q;
+  assign phc_fpu_cfg = phc_fpu_cfg_q;
+  assign phc_fpu_fe_enable = phc_fpu_fe_enable_q;
+  assign phc_fpu_sch_hold = phc_fpu_hold;
+  assign phc_fpu_ref_run = phc_fpu_ref_run_q;
+  assign phc_fpu_ref_restart = phc_fpu_ref_restart_q;
+  assign phc_fpu_btt_reset = phc_fpu_btt_reset_q;
+  assign phc_fpu_row_valid = phc_fpu_issue;
+  assign phc_fpu_row_type = phc_fpu_cmd_type;
+  assign phc_fpu_row_addr = (phc_fpu_state_q == S_MRS) ? {
+    {(PHC_ROW_W - PHC_MR_IDX_LSB - PHC_MR_IDX_W) {1'b0}}, 1'b0, phc_fpu_mr_idx_q, phc_fpu_mr_value
+  } : {PHC_ROW_W{1'b0}};
+  assign phc_clk_req = phc_fpu_clk_req_q;
+  assign phc_clk_point = phc_fpu_clk_point_q;
+  assign phc_dev_reset_n = phc_fpu_dev_reset_n_q;
+  assign phc_fpu_point = phc_fpu_point_q;
+  assign phc_fpu_state = phc_fpu_state_q;
+  assign phc_fpu_init_done = phc_fpu_init_done_q;
+  assign phc_fpu_pd = phc_fpu_pd_q;
+  assign phc_fpu_sr = phc_fpu_sr_q;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/regs/phc_regs.v
