@@ -83,8 +83,11 @@ module phc_top (
     input  wire [1:0] phc_clk_ack_point
 );
 
+  // shared constants, not all of them used here
+  /* verilator lint_off UNUSEDPARAM */
   `include "phc_defs.vh"
   `include "phc_table.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // reset and synchronizers
   wire phc_top_rst_n;
@@ -364,7 +367,10 @@ module phc_top (
       wire [1:0] phc_sch_col_type;
       wire [1:0] phc_sch_col_bg;
       wire [1:0] phc_sch_col_ba;
+      // the column address only goes to the phy, the tracker does not need it
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [3:0] phc_sch_col_addr;
+      /* verilator lint_on UNUSEDSIGNAL */
       wire phc_sch_ref_grant;
       wire [15:0] phc_sch_bank_busy;
       wire [15:0] phc_ref_claim;
