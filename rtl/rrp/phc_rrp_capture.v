@@ -1,0 +1,106 @@
+module phc_rrp_capture (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         phc_sch_irf_push,
+    input  wire [  5:0] phc_sch_irf_slot,
+    input  wire         phc_phy_rdata_valid,
+    input  wire [255:0] phc_phy_rdata,
+    output wire         phc_rrp_irf_ready,
+    output wire         phc_rrp_irf_empty,
+    output wire         phc_rrp_orphan_pulse,
+    output wire         phc_rrp_wr_en,
+    output wire [  5:0] phc_rrp_wr_slot,
+    output wire [511:0] phc_rrp_wr_data,
+    output wire [  1:0] phc_rrp_wr_mask,
+    output wire         phc_rrp_done_valid,
+    output wire [  5:0] phc_rrp_done_slot
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // shared constants, not all used here
+  `include "phc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer IRF_PTR_W = $clog2(PHC_IRF_DEPTH);
+
+  reg phc_rrp_beat_valid_s0_q;
+  reg [255:0] phc_rrp_beat_data_s0_q;
+  reg phc_rrp_beat_odd_q;
+  reg phc_rrp_irf_ready_q;
+  reg phc_rrp_irf_empty_q;
+  reg phc_rrp_orphan_q;
+
+  wire [5:0] phc_rrp_irf_head;
+  wire phc_rrp_irf_fifo_empty;
+  wire phc_rrp_irf_fifo_full;
+  wire [IRF_PTR_W:0] phc_rrp_irf_count;
+
+  wire phc_rrp_beat_take = phc_rrp_beat_valid_s0_q && !phc_rrp_irf_fifo_empty;
+  wire phc_rrp_irf_pop = phc_rrp_beat_take && phc_rrp_beat_odd_q;
+  wire phc_rrp_irf_push_ok = phc_sch_irf_push && !phc_rrp_irf_fifo_full;
+  wire [IRF_PTR_W:0] phc_rrp_irf_count_d = phc_rrp_irf_count +
+      {{IRF_PTR_W{1'b0}}, phc_rrp_irf_push_ok} - {{IRF_PTR_W{1'b0}}, phc_rrp_irf_pop};
+
+  // issued-read fifo
+  phc_fifo #(
+      .WIDTH(PHC_RSLOT_W),
+      .DEPTH(PHC_IRF_DEPTH),
+      .PTR_W(IRF_PTR_W)
+  ) u_irf (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .phc_fifo_push     (phc_sch_irf_push),
+      .phc_fifo_push_data(phc_sch_irf_slot),
+      .phc_fifo_pop      (phc_rrp_irf_pop),
+      .phc_fifo_head     (phc_rrp_irf_head),
+      .phc_fifo_empty    (phc_rrp_irf_fifo_empty),
+      .phc_fifo_full     (phc_rrp_irf_fifo_full),
+      .phc_fifo_count    (phc_rrp_irf_count)
+  );
+
+  // beat capture
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_rrp_beat_valid_s0_q <= 1'b0;
+    end else begin
+      phc_rrp_beat_valid_s0_q <= phc_phy_rdata_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (phc_phy_rdata_valid) begin
+      phc_rrp_beat_data_s0_q <= phc_phy_rdata;
+    end
+  end
+
+  // beat parity, status flags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_rrp_beat_odd_q  <= 1'b0;
+      phc_rrp_irf_ready_q <= 1'b0;
+      phc_rrp_irf_empty_q <= 1'b1;
+      phc_rrp_orphan_q    <= 1'b0;
+    end else begin
+      if (phc_rrp_beat_take) begin
+        phc_rrp_beat_odd_q <= !phc_rrp_beat_odd_q;
+      end
+      phc_rrp_irf_ready_q <= !phc_rrp_irf_count_d[IRF_PTR_W];
+      phc_rrp_irf_empty_q <= (phc_rrp_irf_count_d == {(IRF_PTR_W + 1) {1'b0}});
+      phc_rrp_orphan_q    <= phc_rrp_beat_valid_s0_q && phc_rrp_irf_fifo_empty;
+    end
+  end
+
+  assign phc_rrp_irf_ready = phc_rrp_irf_ready_q;
+  assign phc_rrp_irf_empty = phc_rrp_irf_empty_q;
+  assign phc_rrp_orphan_pulse = phc_rrp_orphan_q;
+
+  // reorder buffer write, beat 0 low half
+  assign phc_rrp_wr_en = phc_rrp_beat_take;
+  assign phc_rrp_wr_slot = phc_rrp_irf_head;
+  assign phc_rrp_wr_data = {phc_rrp_beat_data_s0_q, phc_rrp_beat_data_s0_q};
+  assign phc_rrp_wr_mask = phc_rrp_beat_odd_q ? 2'b10 : 2'b01;
+
+  assign phc_rrp_done_valid = phc_rrp_irf_pop;
+  assign phc_rrp_done_slot = phc_rrp_irf_head;
+
+endmodule
