@@ -28,7 +28,7 @@ one() {
     local rc=$?
     [ $rc -eq 124 ] && { echo "$id time-out"; return; }
   fi
-  if [ $rc -ne 0 ] || ! grep -q '^1 passed, 0 failed\|^[0-9]* passed, 0 failed' "$copy/run.log"; then
+  if [ $rc -ne 0 ] || ! grep -qE '^[1-9][0-9]* passed, 0 failed' "$copy/run.log"; then
     echo "$id killed"
   else
     echo "$id survived"

@@ -12,7 +12,7 @@ make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/asap7/config.mk" WORK_HOM
   FLOW_VARIANT=base NUM_CORES="$(nproc)" synth > "$out/synth.log" 2>&1 || { tail -30 "$out/synth.log"; exit 1; }
 netlist=$(find "$out/results" -name 1_synth.v -o -name 1_2_yosys.v | head -1)
 [ -n "$netlist" ] || { echo "no synthesized netlist"; exit 1; }
-PHC_NETLIST=$netlist PHC_SDC=$root/syn/asap7/constraints.sdc \
+PHC_NETLIST=$netlist PHC_SDC=$root/syn/asap7/constraints.sdc PHC_OUT=$out \
   openroad -no_init -exit "$root/syn/asap7/timing.tcl" > "$out/timing.rpt" 2>&1 || { tail -30 "$out/timing.rpt"; exit 1; }
 grep -A2 -E '^(cells per unit|worst slack)' "$out/timing.rpt" || true
 cat "$out/timing_summary.txt"

@@ -11,7 +11,7 @@ run_one() {
   local log="$out/${name}_${seed}.log"
   timeout 900 "$bin" +TEST="$name" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
   local rc=$?
-  if [ $rc -eq 0 ] && grep -q '^1 passed, 0 failed' "$log"; then
+  if [ $rc -eq 0 ] && grep -qE '^[1-9][0-9]* passed, 0 failed' "$log"; then
     echo "PASS $name $seed"
   else
     echo "FAIL $name $seed rc=$rc"

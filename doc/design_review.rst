@@ -1,0 +1,172 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and who were given only the
+requirements and the plan. Each finding below is a concrete failing case that was worked through the plan,
+followed by the change made and the test or run that covers it. The "Status" column says whether that test
+or run exists and passes in the current tree; the known-issues list in the README carries every row that is
+not yet covered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 20 9
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - 1
+     - An AR accepted just before the idle count expires sits in the front end while PDE issues. No valid is
+       left at the port, so nothing wakes the device, and the read waits for a refresh or forever. A late W
+       beat of an accepted AW is stranded the same way.
+     - high
+     - Idle includes the front-end FIFOs and pipeline stages, both queues, the issued-read FIFOs and the write
+       data sequencers. PDE is decided from registered state and holds the schedulers in the same cycle.
+     - ``pd_late_request`` (AR or W in the last idle cycles, refresh off and pull-in at its bound)
+     - not yet run
+   * - 2
+     - PDE is issued while read data is still returning or inside write recovery.
+     - high
+     - The tracker keeps read-to-PDE (RL+2) and write-to-PDE (WL+2+tWR) spacing.
+     - ``pd_after_access`` (idle time 1 and 2 after a read and a write); the device model checks both spacings
+     - not yet run
+   * - 3
+     - With a minimum batch, a read linked to a posted write is the only read, the scheduler has switched to
+       reads and the batch can never issue.
+     - high
+     - The minimum batch holds only while the batch can make progress. A batch whose oldest read is linked
+       to a queued write ends at once.
+     - ``write_b_readback`` with minimum batch 8 and low watermark 8; read-wait assertion in the scheduler
+       checker
+     - see README
+   * - 4
+     - Reads starve behind a write stream that refills the write queue as fast as it drains.
+     - high
+     - The oldest read passing the age cap switches the batch back to reads.
+     - ``write_flood_read`` (full-rate writes with one read of another ID); read-wait assertion
+     - not yet run
+   * - 5
+     - A promoted row miss may not precharge while younger hits remain, and the younger hits may not take
+       columns to its bank, so both wait forever.
+     - high
+     - A promoted entry's PRE waits only for hits older than itself, in either queue.
+     - ``promoted_miss`` (row-hit stream of one ID against an aged miss of another ID to the same bank)
+     - not yet run
+   * - 6
+     - A read inserted in the cycle its bank's only hit issues as RDA, or the bank is precharged, keeps a
+       stale row-hit flag and is sent to a closed or reopened bank.
+     - high
+     - An inserted entry takes its flag from the bank state after that cycle's row and column commands, RDA
+       and WRA counting as closing. A column command also needs the tracker to hold the bank open to its row.
+     - ``insert_race``; column-to-closed-bank assertion in the scheduler checker
+     - see README
+   * - 7
+     - The drain completes while units of a long burst still sit in the splitter or wait for W beats, and
+       they reach the queues during self-refresh.
+     - high
+     - The front end freezes between units at a switch request and keeps its partial bursts. The drain
+       waits only for units already in the schedulers (see case 2 of the second review below).
+     - ``switch_long_burst`` (switch during a long read burst with RREADY low and during a paused write)
+     - not yet run
+   * - 8
+     - With P = 1 and pull-in 0 a claim at debt 0 can never end in a REF, so no ACT ever issues. A disable
+       threshold below minus the pull-in bound keeps continuous mode on forever.
+     - high
+     - Claim only at debt of at least max(P-1, 1) and only when a REF is permitted. P is 1 to 8. Thresholds
+       are ordered: minus pull-in at most disable, below enable, at most P.
+     - ``postpone_p1``; formal proof that a claim implies a permitted REF (``make formal``)
+     - see README
+   * - 9
+     - A reset at point 1 or 2 leaves the clock slow while the table resets to point 0, and a stale
+       acknowledge can answer a new clock-change request.
+     - high
+     - Every initialization runs a four-phase clock-change handshake to point 0 while device reset is held.
+     - ``reset_at_point``, ``reset_in_srx``, ``reset_in_handshake``
+     - not yet run
+   * - 10
+     - The p99 latency target cannot pass with all-bank refresh, because every read arriving during tRP +
+       tRFCab waits for it.
+     - high
+     - Per-bank refresh is the reset default and the target is measured in that mode. The all-bank figure is
+       reported beside it.
+     - ``perf_latency``
+     - see README
+   * - 11
+     - The debt-bound constraint with tRFCpb cannot hold in per-bank mode at high temperature.
+     - high
+     - tRFCpb blocks only its bank. The next REFpb follows after tRREFD and the bank choice skips banks inside
+       tRFCpb. The per-bank constraint uses tRREFD.
+     - formal debt-bound proof (``make formal``); ``ref_hot_max_wait``
+     - see README
+   * - 12
+     - The pick-to-counter-load loop and the ACT row broadcast exceed 3.0 ns.
+     - medium
+     - The second-hit flag per bank and the counter load values are registered a cycle ahead. Row-hit flags
+       update one cycle after ACT and an insert compares against the pending ACT.
+     - ``make synth`` worst paths of the scheduler and tracker
+     - see README
+
+Second review
+-------------
+
+A second review of the plan worked six further cases by reading alone. Each was checked against the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 20 9
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - R1
+     - tREFIab and tREFIpb are maxima, so rounding them up to whole cycles refreshes too slowly (81.25 cycles
+       becomes 82), and a device model that takes its count from the same table cannot see it.
+     - high
+     - The registers keep the rounded-up count N. The engine ticks every N-1 cycles, and every (N-1)/2
+       rounded down when hot. The device model derives the required refreshes from nanoseconds.
+     - device-model retention check in every top-level test
+     - see README
+   * - R2
+     - A switch deadlocks when a master's W data depends on a read that the frozen port will not accept, or
+       when RREADY waits for an AW.
+     - high
+     - The front end freezes between units and keeps its FIFOs and partial bursts through the switch. The
+       drain waits only for the schedulers, the issued-read FIFOs and refresh debt, so it needs nothing from
+       the master.
+     - ``switch_copy_engine`` (W waits for R of a later AR)
+     - not yet run
+   * - R3
+     - After a reset in mid-handshake the generator finishes the old change and its acknowledge answers the
+       new request for point 0 at the wrong frequency.
+     - high
+     - The generator returns the granted point with the acknowledge. On a mismatch the unit drops the
+       request, waits for the acknowledge to fall and requests again.
+     - ``reset_in_handshake`` with the stale acknowledge mode of the clock generator
+     - not yet run
+   * - R4
+     - A write batch ends during the turnaround wait because no write can issue yet, so a write below the
+       low watermark starves behind a stream of reads.
+     - high
+     - Waits on timers count as progress, also for the minimum batch. A batch ends early only when every
+       entry waits for a link, a refresh claim or the other queue.
+     - ``write_starve_turnaround``
+     - not yet run
+   * - R5
+     - Pull-in credit earned in per-bank mode counts as all-bank credit after a configuration load.
+     - high
+     - The debt is set to zero at every configuration load, after the drain has paid positive debt. The round
+       record is kept.
+     - ``mode_change_pullin``
+     - not yet run
+   * - R6
+     - Idle-first order with no idle bank picks the bank just refreshed, which is inside tRFCpb, and the debt
+       passes its bound.
+     - high
+     - The chosen bank is the lowest-numbered remaining bank that is not inside tRFCpb.
+     - formal debt-bound proof with the bank choice; ``ref_hot_max_wait``
+     - see README

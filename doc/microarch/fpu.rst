@@ -1,0 +1,47 @@
+Frequency and power unit
+========================
+
+The frequency and power unit (``phc_fpu``) owns the active timing table and configuration and runs every
+sequence that involves the whole channel: initialization, frequency switch and idle power-down. It is one
+state machine with a clock-change handshake beside it. Its state is visible in STATUS.STATE, whose encoding
+the interface specification gives.
+
+Active table and configuration
+------------------------------
+
+The active table and configuration are registers loaded only at the grant of a clock-change handshake,
+from the register file's table of the requested point and its configuration registers. Every other unit
+reads them from here. They reset to zero and are first loaded by the handshake of initialization.
+
+Sequences
+---------
+
+Initialization holds the device reset and runs the handshake to point 0. It then counts down the reset
+hold, pulses ``phc_fpu_btt_reset``, releases the device reset and issues MR0 to MR7. It ends by restarting
+the refresh engines, releasing the schedulers and opening the front end.
+
+A switch request is taken in normal operation. The unit freezes the front end, waits for the drain
+condition in two consecutive cycles (and at least three cycles after the freeze, to let every producer's
+registered flag settle), holds the schedulers and stops the refresh engines. It then issues PREA and SRE,
+waits for tCKESR, runs the handshake to the target, issues SRX and the mode-register writes, and reopens.
+
+Power-down is decided from the registered idle condition and an idle counter. The hold to the schedulers is
+raised in the cycle of the decision, so no command of that cycle can meet the PDE. If the idle condition
+fails before PDE issues, the unit returns to normal operation. PDX waits for the idle condition to fail and
+for the tracker's PDX readiness.
+
+Every command the unit issues (MRS, PREA, PDE, PDX, SRE, SRX) goes to both schedulers in the same cycle, and
+only when the tracker of both pseudo-channels allows it. The schedulers grant it unconditionally.
+
+Handshake
+---------
+
+The request rises only while the synchronized acknowledge is low. The unit drops it when the acknowledge is
+seen high and compares ``phc_clk_ack_point`` with the request. A match loads the table. The unit then waits
+for the acknowledge to fall, and after a mismatch it requests again.
+
+Known limits
+------------
+
+The drain has no timeout, so a switch relies on the PHY returning every issued read. An idle time of 0
+behaves as 1.

@@ -1,0 +1,74 @@
+Refresh engine
+==============
+
+Each pseudo-channel has one refresh engine (``phc_ref``). It ticks the refresh interval, keeps the debt,
+chooses the target, claims and force-closes it and requests PRE, PREA, REFab or REFpb from the scheduler.
+All its outputs are registered.
+
+State
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Use
+   * - Interval count
+     - 16 bits, restarted at each tick and at each configuration load
+   * - Debt
+     - 5-bit two's complement
+   * - Continuous mode
+     - Hysteresis flag
+   * - Round record
+     - One bit per bank refreshed in the current per-bank round
+   * - Request
+     - Valid, type, target bank and urgent flag
+   * - Claim
+     - Claimed and forced flags, the claim and force bank masks and the wait counter
+
+Interval and debt
+-----------------
+
+The count runs while ``phc_fpu_ref_run`` is high and ticks when it reaches the period minus one. The period
+is N − 1, or (N − 1) >> 1 while the synchronized temperature flag is high. Because the comparison is at or
+past, a flag that rises late in an interval gives a tick at once. Each tick adds one to the debt and each
+granted REF subtracts one. ``phc_fpu_ref_restart`` clears the count, the debt and continuous mode, and keeps
+the round record.
+
+Request flow
+------------
+
+With no request pending, the engine picks a target. In all-bank mode the target is the whole
+pseudo-channel. In per-bank mode the candidates are banks not yet refreshed this round and not inside
+tRFCpb, the pick is the lowest-numbered candidate, and in idle-first order the lowest-numbered candidate
+that is closed and has no queued request comes first.
+
+If a claim is due (continuous mode or debt at least max(P − 1, 1), and a REF permitted), the engine sets
+the claim mask, loads the wait counter with REFWAIT and raises an urgent REF request if the target is
+already idle. Otherwise it raises an opportunistic REF request only if the target is idle and a REF is
+permitted. A pending opportunistic request becomes a claim when the debt calls for one.
+
+While claimed, the wait counter runs down. When it expires the force mask is set, which stops column
+commands to the target in the same cycle it reaches the scheduler. A claimed target that is still open then
+gets an urgent PRE (PREA in all-bank mode), and a closed one an urgent REF. A request whose target changes
+state before the grant (a REF whose bank was opened, or a close whose bank the scheduler closed) is
+withdrawn and reissued. A granted REF ends the claim and updates the round record.
+
+Counter pulses go to the register file for each REFab, REFpb, refresh PRE or PREA, pull-in (a REF that
+leaves the debt below zero) and entry into continuous mode.
+
+Meeting the debt bound
+----------------------
+
+A claim starts at max(P − 1, 1) and lasts at most REFWAIT plus the close, tRP and the refresh spacing.
+Under the debt-bound constraint of the interface specification this is shorter than half an interval, so
+at most one tick arrives during a claim and the debt stays at or below P. The claim is raised only when a
+REF is permitted, so it always ends in a REF. The SymbiYosys harness of this unit states the debt bound and
+forced-close progress under the same constraints, at small table values.
+
+Known limits
+------------
+
+The tick is suppressed when the debt is at its largest representable value, which happens only when the
+register constraints are broken. Mode value 3 behaves as off.

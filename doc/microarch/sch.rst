@@ -1,0 +1,67 @@
+Scheduler
+=========
+
+Each pseudo-channel has one scheduler (``phc_sch``). It holds a 64-entry read queue and a 32-entry write
+queue (``phc_sch_queue``), picks at most one column command and one row command per cycle, arbitrates the
+row command with refresh and the frequency and power unit, registers both commands onto the PHY buses and
+sequences the write data.
+
+Queues
+------
+
+Each queue is a collapsing shift queue with entry 0 the oldest. A column issue removes its entry and the
+younger entries shift down, and an insert goes to the first free entry after the shift. An entry holds bank,
+row, column, slot, a row-hit flag, a link with the write slot it waits for, and a 13-bit time stamp.
+
+An inserted entry takes its row-hit flag from the bank state after the commands of its own cycle, counting
+RDA and WRA as closing the bank and an ACT in the same cycle as opening it. Queued flags are updated one
+cycle after each row command, from the registered command, which is safe because tRCD is at least two.
+On insert, the unit is compared with every write queue entry and linked to the youngest match, unless that
+write issues in the same cycle. A link clears when its write issues.
+
+Pick
+----
+
+In cycle T the pick uses registered state only: the queues, the tracker readiness, the refresh request and
+claims, and per-bank hit summaries computed in the previous cycle. The winning commands go to the tracker in
+cycle T and to the PHY registers, so they reach the bus at T + 1.
+
+* Column. Within the current batch, the oldest entry that is a row hit, has no open link, is not on a
+  force-closed or refresh-precharged bank and whose bank, bank group and channel timing allow it. Entries in
+  a bank group other than that of the last column command are preferred. Reads also need room in the
+  issued-read FIFO. The command auto-precharges when no other queued entry hits the bank.
+* Row. ACT for the oldest entry whose bank is closed, ready and not claimed by refresh, or PRE for the
+  oldest entry whose bank is open to another row with no queued hit. Entries of the other queue may be
+  activated when no entry of the batch needs a row command.
+* Row arbitration, highest first. The frequency and power unit, urgent refresh, the scheduler, then
+  opportunistic refresh. A refresh request is granted only when the tracker allows it in that cycle.
+
+Once the head of the current queue has waited at least the age cap, younger entries may not take a column
+command to its bank, and its PRE waits only for older hits in the other queue.
+
+The batch switches to writes when the write queue reaches the high watermark or the oldest write passes the
+age cap, and back to reads at the low watermark or when the oldest read passes the age cap. Either switch
+waits for the minimum batch. The batch also switches at once when its queue is empty, when nothing in it can
+progress by time alone (every entry waits on a link, a claim or a row command of the other queue), or when
+the oldest read is linked to a queued write.
+
+Write data
+----------
+
+A WR or WRA picked in cycle T enters a 64-stage delay line of slot numbers at stage WL − 2. The stage-0
+output reads the write data buffer at T + WL − 1, the RAM returns the unit a cycle later, and the two
+halves are registered out as beat 0 and beat 1. The buffer read frees the slot.
+
+Single-cycle loops
+------------------
+
+The pick, the tracker load and the tracker's registered readiness form the critical loop. To keep it short,
+the per-bank "any hit" and "second hit" summaries and the promoted head's age flag are registered a cycle
+ahead, and flag updates after an ACT come from the registered command.
+
+Known limits
+------------
+
+One insert per cycle is accepted, and the bound checker asserts that a read unit and a write unit never
+arrive together. The front end can deliver both in one cycle. The time stamps are 13 bits, so age
+comparisons are correct for entries less than 4,096 cycles apart and for waits below 8,192 cycles.
