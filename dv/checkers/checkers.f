@@ -1,0 +1,7 @@
+dv/checkers/phc_btt_chk.sv
+dv/checkers/phc_fe_chk.sv
+dv/checkers/phc_fpu_chk.sv
+dv/checkers/phc_ref_chk.sv
+dv/checkers/phc_regs_chk.sv
+dv/checkers/phc_rrp_chk.sv
+dv/checkers/phc_sch_chk.sv

@@ -1,0 +1,143 @@
+module phc_ref_chk (
+    clk,
+    rst_n,
+    phc_fpu_tbl,
+    phc_fpu_cfg,
+    phc_fpu_ref_run,
+    phc_fpu_ref_restart,
+    phc_btt_bank_open,
+    phc_sch_ref_grant,
+    phc_ref_claim,
+    phc_ref_force,
+    phc_ref_req_valid,
+    phc_ref_req_type,
+    phc_ref_req_bg,
+    phc_ref_req_ba,
+    phc_ref_req_urgent,
+    phc_ref_debt
+);
+
+  // shared definitions, most of them belong to other units
+  /* verilator lint_off UNUSEDPARAM */
+  `include "phc_defs.vh"
+  `include "phc_table.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  // only the refresh fields of the shared buses are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [PHC_TBL_W-1:0] phc_fpu_tbl;
+  input logic [PHC_CFG_W-1:0] phc_fpu_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic phc_fpu_ref_run;
+  input logic phc_fpu_ref_restart;
+  input logic [PHC_NUM_BANK-1:0] phc_btt_bank_open;
+  input logic phc_sch_ref_grant;
+  input logic [PHC_NUM_BANK-1:0] phc_ref_claim;
+  input logic [PHC_NUM_BANK-1:0] phc_ref_force;
+  input logic phc_ref_req_valid;
+  input logic [PHC_ROW_TYPE_W-1:0] phc_ref_req_type;
+  input logic [PHC_BG_W-1:0] phc_ref_req_bg;
+  input logic [PHC_BA_W-1:0] phc_ref_req_ba;
+  input logic phc_ref_req_urgent;
+  input logic [PHC_DEBT_W-1:0] phc_ref_debt;
+
+  logic [7:0] phc_chk_claim_age_q;
+  logic [PHC_NUM_BANK-1:0] phc_chk_force_past_q;
+
+  wire [1:0] phc_chk_mode = phc_fpu_cfg[PHC_C_REF_MODE_LSB+:PHC_C_REF_MODE_W];
+  wire signed [5:0] phc_chk_post = {2'b00, phc_fpu_cfg[PHC_C_REF_POST_LSB+:PHC_C_REF_POST_W]};
+  wire signed [5:0] phc_chk_pull = {2'b00, phc_fpu_cfg[PHC_C_REF_PULL_LSB+:PHC_C_REF_PULL_W]};
+  wire signed [5:0] phc_chk_debt = {phc_ref_debt[4], phc_ref_debt};
+
+  // longest claim
+  wire [9:0] phc_chk_ras = {2'd0, phc_fpu_tbl[PHC_T_RAS_LSB+:PHC_T_RAS_W]};
+  wire [9:0] phc_chk_rtp = {2'd0, phc_fpu_tbl[PHC_T_RTP_LSB+:PHC_T_RTP_W]};
+  wire [9:0] phc_chk_write_close = {4'd0, phc_fpu_tbl[PHC_T_WL_LSB+:PHC_T_WL_W]} + 10'd2 +
+      {2'd0, phc_fpu_tbl[PHC_T_WR_LSB+:PHC_T_WR_W]};
+  wire [9:0] phc_chk_close_a = (phc_chk_ras >= phc_chk_rtp) ? phc_chk_ras : phc_chk_rtp;
+  wire [9:0] phc_chk_close = (phc_chk_close_a >= phc_chk_write_close) ? phc_chk_close_a :
+      phc_chk_write_close;
+  wire [9:0] phc_chk_gap = (phc_chk_mode == PHC_REF_PER_BANK) ?
+      {2'd0, phc_fpu_tbl[PHC_T_RREFD_LSB+:PHC_T_RREFD_W]} :
+      phc_fpu_tbl[PHC_T_RFCAB_LSB+:PHC_T_RFCAB_W];
+  wire [9:0] phc_chk_bound = {2'd0, phc_fpu_tbl[PHC_T_REFWAIT_LSB+:PHC_T_REFWAIT_W]} +
+      phc_chk_close + {2'd0, phc_fpu_tbl[PHC_T_RP_LSB+:PHC_T_RP_W]} + phc_chk_gap;
+
+  // request that can no longer be granted
+  wire [3:0] phc_chk_target = {phc_ref_req_bg, phc_ref_req_ba};
+  wire phc_chk_is_ref = (phc_ref_req_type == PHC_ROW_REFPB) || (phc_ref_req_type == PHC_ROW_REFAB);
+  wire phc_chk_all = (phc_ref_req_type == PHC_ROW_PREA) || (phc_ref_req_type == PHC_ROW_REFAB);
+  wire phc_chk_target_open = phc_chk_all ? (|phc_btt_bank_open) : phc_btt_bank_open[phc_chk_target];
+  wire phc_chk_claimed = |phc_ref_claim;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_chk_claim_age_q  <= 8'd0;
+      phc_chk_force_past_q <= '0;
+    end else begin
+      phc_chk_force_past_q <= phc_ref_force;
+      phc_chk_claim_age_q <= !phc_chk_claimed ? 8'd0 :
+          (phc_chk_claim_age_q == 8'hff) ? 8'hff : phc_chk_claim_age_q + 8'd1;
+    end
+  end
+
+  // debt bound, while refresh runs under one configuration
+  a_debt_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phc_fpu_ref_run && !phc_fpu_ref_restart |->
+      phc_chk_debt <= phc_chk_post && phc_chk_debt >= -phc_chk_pull);
+
+  // forced-close progress
+  a_claim_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phc_chk_claimed |-> {2'd0, phc_chk_claim_age_q} <= phc_chk_bound);
+
+  // a claim always ends in a permitted refresh
+  a_claim_permitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phc_chk_claimed |-> phc_chk_debt + phc_chk_pull > 0);
+
+  // request held until granted
+  a_request_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phc_ref_req_valid && !phc_sch_ref_grant && phc_fpu_ref_run && !phc_fpu_ref_restart &&
+      (phc_chk_is_ref != phc_chk_target_open)
+      |=> phc_ref_req_valid && $stable(
+      phc_ref_req_type
+  ) && $stable(
+      phc_ref_req_bg
+  ) && $stable(
+      phc_ref_req_ba
+  ) && !$fell(
+      phc_ref_req_urgent
+  ));
+
+
+  // a close is requested only for a bank already forced in the cycle before
+  a_close_forced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phc_ref_req_valid && !phc_chk_is_ref |->
+      (phc_chk_all ? (&phc_chk_force_past_q) : phc_chk_force_past_q[phc_chk_target]));
+
+endmodule
+
+bind phc_ref phc_ref_chk u_phc_ref_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .phc_fpu_tbl        (phc_fpu_tbl),
+    .phc_fpu_cfg        (phc_fpu_cfg),
+    .phc_fpu_ref_run    (phc_fpu_ref_run),
+    .phc_fpu_ref_restart(phc_fpu_ref_restart),
+    .phc_btt_bank_open  (phc_btt_bank_open),
+    .phc_sch_ref_grant  (phc_sch_ref_grant),
+    .phc_ref_claim      (phc_ref_claim),
+    .phc_ref_force      (phc_ref_force),
+    .phc_ref_req_valid  (phc_ref_req_valid),
+    .phc_ref_req_type   (phc_ref_req_type),
+    .phc_ref_req_bg     (phc_ref_req_bg),
+    .phc_ref_req_ba     (phc_ref_req_ba),
+    .phc_ref_req_urgent (phc_ref_req_urgent),
+    .phc_ref_debt       (phc_ref_debt)
+);

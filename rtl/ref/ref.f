@@ -1,0 +1,1 @@
+rtl/ref/phc_ref.v
