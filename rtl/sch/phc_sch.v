@@ -242,7 +242,6 @@ module phc_sch (
   wire [15:0] phc_sch_rd_col_ok = phc_btt_rd_ok & phc_sch_col_base & {16{phc_rrp_irf_ready}};
   wire [15:0] phc_sch_wr_col_ok = phc_btt_wr_ok & phc_sch_col_base;
   wire [15:0] phc_sch_act_ok = phc_btt_act_ok & ~phc_ref_claim;
-  wire [15:0] phc_sch_pre_ok = phc_btt_pre_ok & ~phc_sch_any_hit_q;
 
   wire phc_sch_promo_rd = !phc_sch_batch_q && rq_over;
   wire phc_sch_promo_wr = phc_sch_batch_q && wq_over;
@@ -344,6 +343,9 @@ module phc_sch (
 
   // flag updates from the registered commands
   wire phc_sch_upd_act = phc_sch_phy_row_valid_q && phc_sch_phy_row_type_q == PHC_ROW_ACT;
+  // the bank activated last cycle has its hit flags updated only now, so it gets no pre yet
+  wire [15:0] phc_sch_act_pending = phc_sch_upd_act ? (16'd1 << phc_sch_phy_row_bank_q) : 16'd0;
+  wire [15:0] phc_sch_pre_ok = phc_btt_pre_ok & ~phc_sch_any_hit_q & ~phc_sch_act_pending;
   wire phc_sch_upd_all = phc_sch_phy_row_valid_q && (phc_sch_phy_row_type_q == PHC_ROW_PREA ||
       phc_sch_phy_row_type_q == PHC_ROW_REFAB || phc_sch_phy_row_type_q == PHC_ROW_SRE);
   wire phc_sch_upd_bank = phc_sch_phy_row_valid_q && (phc_sch_phy_row_type_q == PHC_ROW_PRE ||
@@ -389,6 +391,7 @@ module phc_sch (
       .phc_q_search_row(phc_sch_ins_row),
       .phc_q_search_col(phc_sch_ins_col),
       .phc_q_older_ts(wq_head_ts),
+      .phc_q_other_older_hit(wq_older_hit),
       .phc_q_age_cap(phc_sch_age_cap),
       .phc_q_claim(phc_ref_claim),
       .phc_q_force(phc_ref_force),
@@ -459,6 +462,7 @@ module phc_sch (
       .phc_q_search_row(phc_sch_ins_row),
       .phc_q_search_col(phc_sch_ins_col),
       .phc_q_older_ts(rq_head_ts),
+      .phc_q_other_older_hit(rq_older_hit),
       .phc_q_age_cap(phc_sch_age_cap),
       .phc_q_claim(phc_ref_claim),
       .phc_q_force(phc_ref_force),

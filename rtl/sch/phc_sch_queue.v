@@ -38,6 +38,7 @@ module phc_sch_queue #(
     input wire [14:0] phc_q_search_row,
     input wire [3:0] phc_q_search_col,
     input wire [TS_W-1:0] phc_q_older_ts,
+    input wire [15:0] phc_q_other_older_hit,
     input wire [11:0] phc_q_age_cap,
 
     input wire [15:0] phc_q_claim,
@@ -143,8 +144,10 @@ module phc_sch_queue #(
 
       // progress by time alone
       if (j == 0) begin : g_head_block
+        // a promoted head waits only for older hits of the other queue
         assign phc_q_blocked[j] = phc_q_link_q[j] || phc_q_force[bank] ||
-            (!phc_q_flag_q[j] && (phc_q_claim[bank] || phc_q_other_queue_hit[bank]));
+            (!phc_q_flag_q[j] && (phc_q_claim[bank] ||
+            (phc_q_promo ? phc_q_other_older_hit[bank] : phc_q_other_queue_hit[bank])));
       end else begin : g_tail_block
         assign phc_q_blocked[j] = phc_q_link_q[j] || phc_q_force[bank] ||
             (!phc_q_flag_q[j] && (phc_q_claim[bank] || phc_q_other_queue_hit[bank])) ||
