@@ -1,0 +1,747 @@
+// classes share the package file
+/* verilator lint_off DECLFILENAME */
+package phc_tb_pkg;
+
+  localparam longint NEVER = 64'sh7fff_ffff_ffff_ffff;
+  localparam bit [1:0] BURST_FIXED = 2'd0;
+  localparam bit [1:0] BURST_INCR = 2'd1;
+  localparam bit [1:0] BURST_WRAP = 2'd2;
+  localparam bit [1:0] RESP_OKAY = 2'd0;
+  localparam bit [1:0] RESP_DECERR = 2'd3;
+  localparam int MESSAGE_LIMIT = 40;
+
+  longint cycle_count;
+  int message_count;
+
+  function automatic void report_error(string text);
+    if (message_count < MESSAGE_LIMIT) $display("[%0d] ERROR %s", cycle_count, text);
+    else if (message_count == MESSAGE_LIMIT)
+      $display("[%0d] ERROR further messages suppressed", cycle_count);
+    message_count++;
+  endfunction
+
+  function automatic bit [511:0] random_data();
+    bit [511:0] value;
+    for (int i = 0; i < 16; i++) value[i*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic bit percent(int chance);
+    return $urandom_range(99) < chance;
+  endfunction
+
+  class phc_axi_burst;
+    bit write;
+    bit [7:0] id;
+    bit [31:0] addr;
+    int beats;
+    bit [2:0] size;
+    bit [1:0] kind;
+    bit [511:0] data[];
+    bit [63:0] strb[];
+    bit decerr;
+    longint hs_time = -1;
+    longint b_time = NEVER;
+    longint first_r_time = -1;
+    int beats_done;
+    int w_sent;
+    bit hs_done;
+    bit done;
+    bit bad;
+
+    function void init(bit is_write, bit [7:0] burst_id, bit [31:0] start, int length,
+                       bit [2:0] beat_size, bit [1:0] burst_kind);
+      write = is_write;
+      id = burst_id;
+      addr = start;
+      beats = length;
+      size = beat_size;
+      kind = burst_kind;
+      decerr = (start[31:30] != 2'b00);
+      if (write) begin
+        data = new[beats];
+        strb = new[beats];
+        for (int i = 0; i < beats; i++) begin
+          data[i] = random_data();
+          strb[i] = lane_mask(i);
+        end
+      end
+    endfunction
+
+    function bit [31:0] beat_addr(int beat);
+      bit [31:0] bytes = 32'd1 << size;
+      bit [31:0] aligned = addr & ~(bytes - 1);
+      bit [31:0] span;
+      bit [31:0] lower;
+      case (kind)
+        BURST_FIXED: return addr;
+        BURST_WRAP: begin
+          span  = bytes * beats;
+          lower = addr & ~(span - 1);
+          return lower + ((addr - lower + beat * bytes) & (span - 1));
+        end
+        default: return (beat == 0) ? addr : aligned + beat * bytes;
+      endcase
+    endfunction
+
+    function bit [63:0] lane_mask(int beat);
+      bit [31:0] a = beat_addr(beat);
+      int bytes = 1 << size;
+      int low = int'(a[5:0]);
+      int high = (low & ~(bytes - 1)) + bytes - 1;
+      bit [63:0] mask = '0;
+      for (int j = low; j <= high; j++) mask[j] = 1'b1;
+      return mask;
+    endfunction
+
+    function bit [23:0] unit_of(int beat);
+      bit [31:0] a = beat_addr(beat);
+      return a[29:6];
+    endfunction
+
+    function string describe();
+      string name = "read";
+      if (write) name = "write";
+      return $sformatf(
+          "%s id=%0d addr=%h len=%0d size=%0d burst=%0d", name, id, addr, beats, size, kind
+      );
+    endfunction
+  endclass
+
+  class phc_unit_history;
+    bit [511:0] base_data;
+    bit [63:0] base_known;
+    phc_axi_burst record_burst[$];
+    int record_beat[$];
+  endclass
+
+  // reference memory: writes are kept per unit in AW order, with their B time, until no open read can see them
+  class phc_ref_mem;
+    phc_unit_history history[bit [23:0]];
+    phc_axi_burst open_reads[$];
+    bit pattern_valid;
+    bit map_mode;
+    bit [14:0] hash_mask[5];
+
+    function void clear();
+      history.delete();
+      open_reads.delete();
+    endfunction
+
+    // names the location whose fill pattern holds the word seen, within the same row
+    function string locate_fill(bit [23:0] unit, int byte_index, bit [511:0] value);
+      bit [14:0] row = unit[23:9];
+      int word = byte_index / 4;
+      bit [31:0] seen = value[word*32+:32];
+      for (int pc = 0; pc < 2; pc++)
+      for (int bank = 0; bank < 16; bank++)
+      for (int col = 0; col < 16; col++)
+      for (int beat = 0; beat < 2; beat++) begin
+        bit [255:0] fill = phc_dev_pkg::unwritten_beat(pc, 4'(bank), row, 4'(col), beat[0]);
+        for (int w = 0; w < 8; w++)
+        if (fill[w*32+:32] == seen)
+          return $sformatf(
+              " (word is the fill of pc %0d bank %0d col %0d beat %0d word %0d)",
+              pc,
+              bank,
+              col,
+              beat,
+              w
+          );
+      end
+      return " (word matches no fill in this row)";
+    endfunction
+
+    // unwritten history hold the device model's fill pattern at the mapped location
+    function bit [511:0] unwritten_unit(bit [23:0] unit);
+      bit pc = unit[0];
+      bit [1:0] bg = unit[2:1];
+      bit [1:0] ba = map_mode ? unit[4:3] : unit[8:7];
+      bit [3:0] col = map_mode ? unit[8:5] : unit[6:3];
+      bit [14:0] row = unit[23:9];
+      pc = pc ^ (^(row & hash_mask[0]));
+      bg[0] = bg[0] ^ (^(row & hash_mask[1]));
+      bg[1] = bg[1] ^ (^(row & hash_mask[2]));
+      ba[0] = ba[0] ^ (^(row & hash_mask[3]));
+      ba[1] = ba[1] ^ (^(row & hash_mask[4]));
+      return {
+        phc_dev_pkg::unwritten_beat(int'(pc), {bg, ba}, row, col, 1'b1),
+        phc_dev_pkg::unwritten_beat(int'(pc), {bg, ba}, row, col, 1'b0)
+      };
+    endfunction
+
+    function longint horizon();
+      return (open_reads.size() != 0) ? open_reads[0].hs_time : cycle_count;
+    endfunction
+
+    function void compact(phc_unit_history entry);
+      longint limit = horizon();
+      while (entry.record_burst.size() != 0 && entry.record_burst[0].b_time < limit) begin
+        phc_axi_burst burst = entry.record_burst.pop_front();
+        int beat = entry.record_beat.pop_front();
+        for (int j = 0; j < 64; j++) begin
+          if (burst.strb[beat][j]) begin
+            entry.base_data[j*8+:8] = burst.data[beat][j*8+:8];
+            entry.base_known[j] = 1'b1;
+          end
+        end
+      end
+    endfunction
+
+    function void add_write(phc_axi_burst burst);
+      if (burst.decerr) return;
+      for (int i = 0; i < burst.beats; i++) begin
+        bit [23:0] unit = burst.unit_of(i);
+        phc_unit_history entry;
+        if (!history.exists(unit)) begin
+          entry = new;
+          if (pattern_valid) begin
+            entry.base_data  = unwritten_unit(unit);
+            entry.base_known = '1;
+          end
+          history[unit] = entry;
+        end
+        entry = history[unit];
+        compact(entry);
+        entry.record_burst.push_back(burst);
+        entry.record_beat.push_back(i);
+      end
+    endfunction
+
+    function void open_read(phc_axi_burst burst);
+      open_reads.push_back(burst);
+    endfunction
+
+    function void close_read();
+      while (open_reads.size() != 0 && open_reads[0].done) void'(open_reads.pop_front());
+    endfunction
+
+    // a byte may return the newest write completed before the AR handshake, or any write overlapping the read
+    function bit check_beat(phc_axi_burst read, int beat, bit [511:0] value, output string text);
+      bit [63:0] lanes = read.lane_mask(beat);
+      bit [23:0] unit = read.unit_of(beat);
+      phc_unit_history entry;
+      text = "";
+      if (!history.exists(unit)) begin
+        bit [511:0] fill;
+        if (!pattern_valid) return 1'b1;
+        fill = unwritten_unit(unit);
+        for (int j = 0; j < 64; j++) begin
+          if (lanes[j] && fill[j*8+:8] != value[j*8+:8]) begin
+            text = $sformatf(
+                "unwritten unit %h byte %0d: seen %h, expected fill %h%s",
+                unit,
+                j,
+                value[j*8+:8],
+                fill[j*8+:8],
+                locate_fill(
+                    unit, j, value
+                )
+            );
+            return 1'b0;
+          end
+        end
+        return 1'b1;
+      end
+      entry = history[unit];
+      for (int j = 0; j < 64; j++) begin
+        bit match = 1'b0;
+        bit committed = 1'b0;
+        bit [7:0] seen = value[j*8+:8];
+        bit [7:0] expected = 8'h00;
+        if (!lanes[j]) continue;
+        for (int k = entry.record_burst.size() - 1; k >= 0; k--) begin
+          phc_axi_burst write = entry.record_burst[k];
+          int wbeat = entry.record_beat[k];
+          if (!write.strb[wbeat][j]) continue;
+          if (write.data[wbeat][j*8+:8] == seen) match = 1'b1;
+          if (write.b_time < read.hs_time) begin
+            committed = 1'b1;
+            expected  = write.data[wbeat][j*8+:8];
+            break;
+          end
+        end
+        if (!committed) begin
+          if (!entry.base_known[j]) match = 1'b1;
+          else if (entry.base_data[j*8+:8] == seen) match = 1'b1;
+          expected = entry.base_data[j*8+:8];
+        end
+        if (!match) begin
+          text = $sformatf(
+              "unit %h byte %0d: seen %h, expected %h (%0d overlapping writes)",
+              unit,
+              j,
+              seen,
+              expected,
+              entry.record_burst.size()
+          );
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+  endclass
+
+  class phc_stats;
+    int latency[$];
+    longint r_beats;
+    longint b_count;
+
+    function void clear_latency();
+      latency.delete();
+    endfunction
+
+    function int percentile(int pct);
+      int sorted[$];
+      int index;
+      if (latency.size() == 0) return -1;
+      sorted = latency;
+      sorted.sort();
+      index = (sorted.size() * pct + 99) / 100 - 1;
+      if (index < 0) index = 0;
+      return sorted[index];
+    endfunction
+
+    function real mean();
+      longint total = 0;
+      if (latency.size() == 0) return 0.0;
+      foreach (latency[i]) total += longint'(latency[i]);
+      return real'(total) / real'(latency.size());
+    endfunction
+  endclass
+
+  class phc_scoreboard;
+    phc_ref_mem mem;
+    phc_stats stats;
+    phc_axi_burst read_queue[256][$];
+    phc_axi_burst write_queue[$];
+    int reads_open;
+    int passed;
+    int failed;
+
+    function new();
+      mem   = new;
+      stats = new;
+    endfunction
+
+    function void clear();
+      foreach (read_queue[i]) read_queue[i].delete();
+      write_queue.delete();
+      reads_open = 0;
+      mem.clear();
+    endfunction
+
+    function int outstanding();
+      return reads_open + write_queue.size();
+    endfunction
+
+    function void check(bit ok, string text);
+      if (ok) passed++;
+      else begin
+        failed++;
+        report_error(text);
+      end
+    endfunction
+
+    function void write_accepted(phc_axi_burst burst);
+      burst.hs_time = cycle_count;
+      burst.hs_done = 1'b1;
+      write_queue.push_back(burst);
+      mem.add_write(burst);
+    endfunction
+
+    function void read_accepted(phc_axi_burst burst);
+      burst.hs_time = cycle_count;
+      burst.hs_done = 1'b1;
+      read_queue[burst.id].push_back(burst);
+      mem.open_read(burst);
+      reads_open++;
+    endfunction
+
+    function void read_beat(bit [7:0] id, bit [511:0] data, bit [1:0] resp, bit last);
+      phc_axi_burst burst;
+      int beat;
+      string text;
+      if (read_queue[id].size() == 0) begin
+        failed++;
+        report_error($sformatf("R beat with id %0d and no read outstanding", id));
+        return;
+      end
+      burst = read_queue[id][0];
+      beat  = burst.beats_done;
+      stats.r_beats++;
+      if (beat == 0) begin
+        burst.first_r_time = cycle_count;
+        stats.latency.push_back(int'(cycle_count - burst.hs_time));
+      end
+      if (!burst.bad) begin
+        if (last != (beat == burst.beats - 1)) begin
+          burst.bad = 1'b1;
+          report_error($sformatf("RLAST %0d on beat %0d of %s", last, beat, burst.describe()));
+        end else if (burst.decerr && (resp != RESP_DECERR || data != '0)) begin
+          burst.bad = 1'b1;
+          report_error($sformatf(
+                       "beat %0d of %s: resp %0d data %s, expected DECERR and zero data",
+                       beat,
+                       burst.describe(),
+                       resp,
+                       (data == '0) ? "zero" : "nonzero"
+                       ));
+        end else if (!burst.decerr && resp != RESP_OKAY) begin
+          burst.bad = 1'b1;
+          report_error($sformatf(
+                       "beat %0d of %s: resp %0d, expected OKAY", beat, burst.describe(), resp));
+        end else if (!burst.decerr && !mem.check_beat(burst, beat, data, text)) begin
+          burst.bad = 1'b1;
+          report_error($sformatf(
+                       "beat %0d of %s (AR at %0d): %s", beat, burst.describe(), burst.hs_time, text
+                       ));
+        end
+      end
+      burst.beats_done++;
+      if (last && burst.beats_done != burst.beats) begin
+        burst.bad = 1'b1;
+        report_error($sformatf(
+                     "early RLAST after %0d beats of %s", burst.beats_done, burst.describe()));
+        burst.beats_done = burst.beats;
+      end
+      if (burst.beats_done == burst.beats) begin
+        void'(read_queue[id].pop_front());
+        burst.done = 1'b1;
+        reads_open--;
+        mem.close_read();
+        if (burst.bad) failed++;
+        else passed++;
+      end
+    endfunction
+
+    function void write_response(bit [7:0] id, bit [1:0] resp);
+      phc_axi_burst burst;
+      bit [1:0] expected;
+      if (write_queue.size() == 0) begin
+        failed++;
+        report_error($sformatf("B with id %0d and no write outstanding", id));
+        return;
+      end
+      burst = write_queue.pop_front();
+      expected = burst.decerr ? RESP_DECERR : RESP_OKAY;
+      burst.b_time = cycle_count;
+      burst.done = 1'b1;
+      stats.b_count++;
+      if (id != burst.id || resp != expected) begin
+        failed++;
+        report_error($sformatf(
+                     "B id %0d resp %0d, expected id %0d resp %0d for %s",
+                     id,
+                     resp,
+                     burst.id,
+                     expected,
+                     burst.describe()
+                     ));
+      end else if (burst.w_sent != burst.beats) begin
+        failed++;
+        report_error(
+            $sformatf(
+            "B after %0d of %0d W beats for %s", burst.w_sent, burst.beats, burst.describe()));
+      end else passed++;
+    endfunction
+  endclass
+
+  class phc_axi_master;
+    virtual phc_axi_if vif;
+    phc_scoreboard sb;
+    phc_axi_burst aw_queue[$];
+    phc_axi_burst w_queue[$];
+    phc_axi_burst ar_queue[$];
+    int aw_gap_pct;
+    int w_gap_pct;
+    int ar_gap_pct;
+    int rready_pct = 100;
+    int bready_pct = 100;
+    bit r_hold;
+    bit b_hold;
+    bit w_ahead = 1'b1;
+    bit redrive;
+    bit in_reset;
+    bit progress;
+    longint ar_handshakes;
+    longint aw_handshakes;
+    longint w_handshakes;
+    longint w_stall_cycles;
+    bit r_stalled;
+    bit [7:0] r_id_held;
+    bit [511:0] r_data_held;
+    bit [1:0] r_resp_held;
+    bit r_last_held;
+    bit b_stalled;
+    bit [7:0] b_id_held;
+    bit [1:0] b_resp_held;
+
+    function new(virtual phc_axi_if axi, phc_scoreboard board);
+      vif = axi;
+      sb  = board;
+    endfunction
+
+    function void queue_write(phc_axi_burst burst);
+      aw_queue.push_back(burst);
+      w_queue.push_back(burst);
+    endfunction
+
+    function void queue_read(phc_axi_burst burst);
+      ar_queue.push_back(burst);
+    endfunction
+
+    function bit busy();
+      return aw_queue.size() != 0 || w_queue.size() != 0 || ar_queue.size() != 0 || sb.outstanding() != 0;
+    endfunction
+
+    function int pending();
+      return aw_queue.size() + ar_queue.size();
+    endfunction
+
+    // drop what the slave accepted before a reset, keep requests it never saw
+    function void reset_drop();
+      phc_axi_burst kept[$];
+      foreach (w_queue[i]) if (!w_queue[i].hs_done) kept.push_back(w_queue[i]);
+      w_queue   = kept;
+      r_stalled = 1'b0;
+      b_stalled = 1'b0;
+      redrive   = 1'b1;
+    endfunction
+
+    task drive_idle();
+      vif.awvalid <= 1'b0;
+      vif.wvalid  <= 1'b0;
+      vif.arvalid <= 1'b0;
+      vif.rready  <= 1'b0;
+      vif.bready  <= 1'b0;
+      vif.awid    <= '0;
+      vif.awaddr  <= '0;
+      vif.awlen   <= '0;
+      vif.awsize  <= '0;
+      vif.awburst <= '0;
+      vif.wdata   <= '0;
+      vif.wstrb   <= '0;
+      vif.wlast   <= 1'b0;
+      vif.arid    <= '0;
+      vif.araddr  <= '0;
+      vif.arlen   <= '0;
+      vif.arsize  <= '0;
+      vif.arburst <= '0;
+    endtask
+
+    task tick();
+      phc_axi_burst burst;
+      progress = 1'b0;
+
+      // slave channel stability
+      if (in_reset) begin
+        r_stalled = 1'b0;
+        b_stalled = 1'b0;
+      end
+      if (r_stalled && (!vif.rvalid || vif.rid != r_id_held || vif.rdata != r_data_held || vif.rresp != r_resp_held ||
+                        vif.rlast != r_last_held)) begin
+        sb.failed++;
+        report_error("R channel changed while RVALID was stalled");
+      end
+      if (b_stalled && (!vif.bvalid || vif.bid != b_id_held || vif.bresp != b_resp_held)) begin
+        sb.failed++;
+        report_error("B channel changed while BVALID was stalled");
+      end
+      r_stalled   = vif.rvalid && !vif.rready;
+      r_id_held   = vif.rid;
+      r_data_held = vif.rdata;
+      r_resp_held = vif.rresp;
+      r_last_held = vif.rlast;
+      b_stalled   = vif.bvalid && !vif.bready;
+      b_id_held   = vif.bid;
+      b_resp_held = vif.bresp;
+
+      // sample handshakes
+      if (vif.awvalid && vif.awready) begin
+        burst = aw_queue.pop_front();
+        sb.write_accepted(burst);
+        aw_handshakes++;
+        progress = 1'b1;
+      end
+      if (vif.wvalid && vif.wready) begin
+        burst = w_queue[0];
+        if (!burst.hs_done) begin
+          sb.failed++;
+          report_error($sformatf("W beat accepted before its AW for %s", burst.describe()));
+        end
+        burst.w_sent++;
+        if (burst.w_sent == burst.beats) void'(w_queue.pop_front());
+        w_handshakes++;
+        progress = 1'b1;
+      end else if (vif.wvalid) w_stall_cycles++;
+      if (vif.arvalid && vif.arready) begin
+        burst = ar_queue.pop_front();
+        sb.read_accepted(burst);
+        ar_handshakes++;
+        progress = 1'b1;
+      end
+      if (vif.rvalid && vif.rready) begin
+        sb.read_beat(vif.rid, vif.rdata, vif.rresp, vif.rlast);
+        progress = 1'b1;
+      end
+      if (vif.bvalid && vif.bready) begin
+        sb.write_response(vif.bid, vif.bresp);
+        progress = 1'b1;
+      end
+
+      // write address
+      if (!vif.awvalid || vif.awready || redrive) begin
+        if (aw_queue.size() != 0 && !percent(aw_gap_pct)) begin
+          burst = aw_queue[0];
+          vif.awvalid <= 1'b1;
+          vif.awid <= burst.id;
+          vif.awaddr <= burst.addr;
+          vif.awlen <= 8'(burst.beats - 1);
+          vif.awsize <= burst.size;
+          vif.awburst <= burst.kind;
+        end else vif.awvalid <= 1'b0;
+      end
+
+      // write data
+      if (!vif.wvalid || vif.wready || redrive) begin
+        if (w_queue.size() != 0 && (w_ahead || w_queue[0].hs_done) && !percent(w_gap_pct)) begin
+          burst = w_queue[0];
+          vif.wvalid <= 1'b1;
+          vif.wdata  <= burst.data[burst.w_sent];
+          vif.wstrb  <= burst.strb[burst.w_sent];
+          vif.wlast  <= (burst.w_sent == burst.beats - 1);
+        end else vif.wvalid <= 1'b0;
+      end
+
+      // read address
+      if (!vif.arvalid || vif.arready || redrive) begin
+        if (ar_queue.size() != 0 && !percent(ar_gap_pct)) begin
+          burst = ar_queue[0];
+          vif.arvalid <= 1'b1;
+          vif.arid <= burst.id;
+          vif.araddr <= burst.addr;
+          vif.arlen <= 8'(burst.beats - 1);
+          vif.arsize <= burst.size;
+          vif.arburst <= burst.kind;
+        end else vif.arvalid <= 1'b0;
+      end
+
+      redrive = 1'b0;
+
+      // response backpressure
+      vif.rready <= !r_hold && percent(rready_pct);
+      vif.bready <= !b_hold && percent(bready_pct);
+    endtask
+  endclass
+
+  // random burst source over a set of address windows
+  class phc_traffic;
+    bit [31:0] window_base[$];
+    bit [31:0] window_size[$];
+    int write_pct = 50;
+    int decerr_pct;
+    int fixed_pct = 10;
+    int wrap_pct = 15;
+    int narrow_pct = 25;
+    int long_pct = 8;
+    int unaligned_pct = 20;
+    int partial_pct = 25;
+    int max_beats = 256;
+    int id_first;
+    int id_count = 16;
+
+    function void add_window(bit [31:0] base, bit [31:0] size);
+      window_base.push_back(base);
+      window_size.push_back(size);
+    endfunction
+
+    function void random_windows(int count, bit [31:0] size);
+      window_base.delete();
+      window_size.delete();
+      for (int i = 0; i < count; i++) add_window(($urandom & 32'h3fff_ffff) & ~(size - 1), size);
+    endfunction
+
+    function bit [31:0] pick_address();
+      int w = $urandom_range(window_base.size() - 1);
+      return window_base[w] + ($urandom & (window_size[w] - 1));
+    endfunction
+
+    function phc_axi_burst make(bit write);
+      phc_axi_burst burst = new;
+      bit [2:0] size = percent(narrow_pct) ? 3'($urandom_range(5)) : 3'd6;
+      bit [31:0] bytes = 32'd1 << size;
+      bit [31:0] addr = pick_address();
+      bit [1:0] kind;
+      int beats;
+      int room;
+      int roll = $urandom_range(99);
+      if (roll < fixed_pct) kind = BURST_FIXED;
+      else if (roll < fixed_pct + wrap_pct) kind = BURST_WRAP;
+      else kind = BURST_INCR;
+      case (kind)
+        BURST_FIXED: beats = $urandom_range(16, 1);
+        BURST_WRAP: beats = 2 << $urandom_range(3);
+        default: beats = percent(long_pct) ? $urandom_range(max_beats, 1) : $urandom_range(4, 1);
+      endcase
+      if (kind == BURST_WRAP || !percent(unaligned_pct)) addr = addr & ~(bytes - 1);
+      if (kind == BURST_INCR) begin
+        room = int'((32'd4096 - ({20'd0, addr[11:0]} & ~(bytes - 32'd1))) / bytes);
+        if (beats > room) beats = room;
+      end
+      if (percent(decerr_pct)) addr[31:30] = 2'($urandom_range(3, 1));
+      burst.init(write, 8'(id_first + $urandom_range(id_count - 1)), addr, beats, size, kind);
+      if (write) begin
+        for (int i = 0; i < beats; i++) begin
+          if (percent(partial_pct)) burst.strb[i] &= {$urandom, $urandom};
+        end
+      end
+      return burst;
+    endfunction
+  endclass
+
+  class phc_apb_driver;
+    virtual phc_apb_if vif;
+    int timeout = 2000;
+
+    function new(virtual phc_apb_if apb);
+      vif = apb;
+    endfunction
+
+    task drive_idle();
+      vif.psel <= 1'b0;
+      vif.penable <= 1'b0;
+      vif.pwrite <= 1'b0;
+      vif.paddr <= '0;
+      vif.pwdata <= '0;
+      vif.pstrb <= '0;
+      vif.pprot <= '0;
+    endtask
+
+    task access (bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
+                 output bit [31:0] rdata, output bit error, output bit timed_out);
+      int waited = 0;
+      @(posedge vif.clk);
+      vif.psel <= 1'b1;
+      vif.penable <= 1'b0;
+      vif.pwrite <= write;
+      vif.paddr <= addr;
+      vif.pwdata <= write ? wdata : 32'h0;
+      vif.pstrb <= write ? strb : 4'h0;
+      vif.pprot <= 3'b000;
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      do begin
+        @(posedge vif.clk);
+        waited++;
+      end while (!vif.pready && waited < timeout);
+      timed_out = !vif.pready;
+      rdata = vif.prdata;
+      error = vif.pslverr;
+      vif.psel <= 1'b0;
+      vif.penable <= 1'b0;
+    endtask
+  endclass
+
+endpackage
+/* verilator lint_on DECLFILENAME */

@@ -1,0 +1,1046 @@
+`timescale 1ps / 1ps
+
+module phc_tb_top;
+  import phc_tb_pkg::*;
+
+  `include "phc_defs.vh"
+  `include "phc_table.vh"
+  `include "phc_regmap.vh"
+
+  localparam int WATCHDOG_CYCLES = 20000;
+  localparam longint TEST_CYCLE_LIMIT = 4_000_000;
+  localparam int INIT_TIMEOUT = 400_000;
+  localparam int SWITCH_TIMEOUT = 200_000;
+  localparam int PERF_WARMUP = 3000;
+  localparam int PERF_WINDOW = 24000;
+
+  wire clk;
+  logic rst_n;
+  logic temp_hot;
+
+  wire dev_reset_n;
+  wire clk_req;
+  wire [1:0] clk_point;
+  wire clk_ack;
+  wire [1:0] clk_ack_point;
+  wire [1:0] point;
+
+  wire [1:0] row_valid;
+  wire [7:0] row_type;
+  wire [3:0] row_bg;
+  wire [3:0] row_ba;
+  wire [29:0] row_addr;
+  wire [1:0] col_valid;
+  wire [3:0] col_type;
+  wire [3:0] col_bg;
+  wire [3:0] col_ba;
+  wire [7:0] col_addr;
+  wire [1:0] wdata_valid;
+  wire [511:0] wdata;
+  wire [63:0] wstrb;
+  wire [1:0] rdata_valid;
+  wire [511:0] rdata;
+
+  phc_axi_if axi (.clk(clk));
+  phc_apb_if apb (.clk(clk));
+
+  // clock and device
+  phc_clkgen u_clkgen (
+      .clk(clk),
+      .clk_req(clk_req),
+      .clk_point(clk_point),
+      .clk_ack(clk_ack),
+      .clk_ack_point(clk_ack_point),
+      .point(point)
+  );
+
+  phc_top u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phc_axi_awid(axi.awid),
+      .phc_axi_awaddr(axi.awaddr),
+      .phc_axi_awlen(axi.awlen),
+      .phc_axi_awsize(axi.awsize),
+      .phc_axi_awburst(axi.awburst),
+      .phc_axi_awvalid(axi.awvalid),
+      .phc_axi_awready(axi.awready),
+      .phc_axi_wdata(axi.wdata),
+      .phc_axi_wstrb(axi.wstrb),
+      .phc_axi_wlast(axi.wlast),
+      .phc_axi_wvalid(axi.wvalid),
+      .phc_axi_wready(axi.wready),
+      .phc_axi_bid(axi.bid),
+      .phc_axi_bresp(axi.bresp),
+      .phc_axi_bvalid(axi.bvalid),
+      .phc_axi_bready(axi.bready),
+      .phc_axi_arid(axi.arid),
+      .phc_axi_araddr(axi.araddr),
+      .phc_axi_arlen(axi.arlen),
+      .phc_axi_arsize(axi.arsize),
+      .phc_axi_arburst(axi.arburst),
+      .phc_axi_arvalid(axi.arvalid),
+      .phc_axi_arready(axi.arready),
+      .phc_axi_rid(axi.rid),
+      .phc_axi_rdata(axi.rdata),
+      .phc_axi_rresp(axi.rresp),
+      .phc_axi_rlast(axi.rlast),
+      .phc_axi_rvalid(axi.rvalid),
+      .phc_axi_rready(axi.rready),
+      .phc_apb_psel(apb.psel),
+      .phc_apb_penable(apb.penable),
+      .phc_apb_pwrite(apb.pwrite),
+      .phc_apb_paddr(apb.paddr),
+      .phc_apb_pwdata(apb.pwdata),
+      .phc_apb_pstrb(apb.pstrb),
+      .phc_apb_pprot(apb.pprot),
+      .phc_apb_prdata(apb.prdata),
+      .phc_apb_pready(apb.pready),
+      .phc_apb_pslverr(apb.pslverr),
+      .phc_phy_row_valid(row_valid),
+      .phc_phy_row_type(row_type),
+      .phc_phy_row_bg(row_bg),
+      .phc_phy_row_ba(row_ba),
+      .phc_phy_row_addr(row_addr),
+      .phc_phy_col_valid(col_valid),
+      .phc_phy_col_type(col_type),
+      .phc_phy_col_bg(col_bg),
+      .phc_phy_col_ba(col_ba),
+      .phc_phy_col_addr(col_addr),
+      .phc_phy_wdata_valid(wdata_valid),
+      .phc_phy_wdata(wdata),
+      .phc_phy_wstrb(wstrb),
+      .phc_phy_rdata_valid(rdata_valid),
+      .phc_phy_rdata(rdata),
+      .phc_dev_reset_n(dev_reset_n),
+      .phc_temp_hot(temp_hot),
+      .phc_clk_req(clk_req),
+      .phc_clk_point(clk_point),
+      .phc_clk_ack(clk_ack),
+      .phc_clk_ack_point(clk_ack_point)
+  );
+
+  phc_dev_model #(
+      .PC(0)
+  ) u_dev0 (
+      .clk(clk),
+      .dev_reset_n(dev_reset_n),
+      .row_valid(row_valid[0]),
+      .row_type(row_type[3:0]),
+      .row_bg(row_bg[1:0]),
+      .row_ba(row_ba[1:0]),
+      .row_addr(row_addr[14:0]),
+      .col_valid(col_valid[0]),
+      .col_type(col_type[1:0]),
+      .col_bg(col_bg[1:0]),
+      .col_ba(col_ba[1:0]),
+      .col_addr(col_addr[3:0]),
+      .wdata_valid(wdata_valid[0]),
+      .wdata(wdata[255:0]),
+      .wstrb(wstrb[31:0]),
+      .rdata_valid(rdata_valid[0]),
+      .rdata(rdata[255:0]),
+      .temp_hot(temp_hot),
+      .point(point)
+  );
+
+  phc_dev_model #(
+      .PC(1)
+  ) u_dev1 (
+      .clk(clk),
+      .dev_reset_n(dev_reset_n),
+      .row_valid(row_valid[1]),
+      .row_type(row_type[7:4]),
+      .row_bg(row_bg[3:2]),
+      .row_ba(row_ba[3:2]),
+      .row_addr(row_addr[29:15]),
+      .col_valid(col_valid[1]),
+      .col_type(col_type[3:2]),
+      .col_bg(col_bg[3:2]),
+      .col_ba(col_ba[3:2]),
+      .col_addr(col_addr[7:4]),
+      .wdata_valid(wdata_valid[1]),
+      .wdata(wdata[511:256]),
+      .wstrb(wstrb[63:32]),
+      .rdata_valid(rdata_valid[1]),
+      .rdata(rdata[511:256]),
+      .temp_hot(temp_hot),
+      .point(point)
+  );
+
+  phc_scoreboard sb;
+  phc_axi_master master;
+  phc_apb_driver apb_driver;
+  phc_traffic traffic;
+
+  string test_name;
+  int seed;
+  int checks_passed;
+  int checks_failed;
+  int stall_cycles;
+  bit finishing;
+  bit generator_stop;
+  bit generator_running;
+  longint test_start;
+
+  // reset guard
+  bit reset_guard;
+  bit reset_guard_seen;
+  int mrs_seen[2];
+
+  // insert race coverage
+  int race_hits[4][8];
+  longint last_request_cycle;
+
+  function automatic void pass();
+    checks_passed++;
+  endfunction
+
+  function automatic void fail(string text);
+    checks_failed++;
+    report_error(text);
+  endfunction
+
+  function automatic void check(bit ok, string text);
+    if (ok) pass();
+    else fail(text);
+  endfunction
+
+  // cycle loop
+  task automatic cycle_step();
+    cycle_count++;
+    if (master != null && !finishing) begin
+      master.in_reset = !rst_n;
+      master.tick();
+      if (!rst_n || !dev_reset_n || !master.busy() || master.r_hold || master.b_hold || master.progress)
+        stall_cycles = 0;
+      else stall_cycles++;
+      if (stall_cycles == WATCHDOG_CYCLES) begin
+        fail($sformatf(
+             "watchdog: no AXI progress for %0d cycles with %0d bursts outstanding",
+             WATCHDOG_CYCLES,
+             sb.outstanding()
+             ));
+        finish_test();
+      end
+      if (cycle_count - test_start == TEST_CYCLE_LIMIT) begin
+        fail($sformatf("test exceeded %0d cycles", TEST_CYCLE_LIMIT));
+        finish_test();
+      end
+    end
+  endtask
+
+  always @(posedge clk) cycle_step();
+
+  // the last MRS may share its cycle with the first handshake
+  function automatic int mrs_total(int pc);
+    return mrs_seen[pc] + ((row_valid[pc] && row_type[pc*4+:4] == PHC_ROW_MRS) ? 1 : 0);
+  endfunction
+
+  // no port accepts while in reset or initialization
+  always @(posedge clk) begin
+    if (!dev_reset_n) begin
+      mrs_seen[0] <= 0;
+      mrs_seen[1] <= 0;
+    end else begin
+      if (row_valid[0] && row_type[3:0] == PHC_ROW_MRS) mrs_seen[0] <= mrs_seen[0] + 1;
+      if (row_valid[1] && row_type[7:4] == PHC_ROW_MRS) mrs_seen[1] <= mrs_seen[1] + 1;
+    end
+    if (!rst_n && cycle_count > 1 && (axi.awready || axi.wready || axi.arready))
+      fail($sformatf(
+           "ready high in reset (aw %0d w %0d ar %0d)", axi.awready, axi.wready, axi.arready));
+    if (reset_guard && rst_n &&
+        ((axi.awvalid && axi.awready) || (axi.wvalid && axi.wready) || (axi.arvalid && axi.arready))) begin
+      check(dev_reset_n && mrs_total(0) >= PHC_MR_NUM && mrs_total(1) >= PHC_MR_NUM, $sformatf(
+            "handshake before initialization completed (device reset %0d, MRS seen %0d/%0d)",
+            dev_reset_n,
+            mrs_total(
+                0
+            ),
+            mrs_total(
+                1
+            )
+            ));
+      reset_guard <= 1'b0;
+      reset_guard_seen <= 1'b1;
+    end
+  end
+
+  // requests landing near row commands and auto-precharges to bank 0 of PC0
+  task automatic race_sample();
+    int delta = int'(cycle_count - last_request_cycle);
+    if ((axi.arvalid && axi.arready) || (axi.awvalid && axi.awready))
+      last_request_cycle = cycle_count;
+    if (delta >= 0 && delta < 8) begin
+      if (row_valid[0] && row_bg[1:0] == 2'd0 && row_ba[1:0] == 2'd0) begin
+        if (row_type[3:0] == PHC_ROW_ACT) race_hits[0][delta]++;
+        if (row_type[3:0] == PHC_ROW_PRE) race_hits[1][delta]++;
+      end
+      if (row_valid[0] && row_type[3:0] == PHC_ROW_PREA) race_hits[2][delta]++;
+      if (col_valid[0] && col_type[1:0] == PHC_COL_RDA && col_bg[1:0] == 2'd0 && col_ba[1:0] == 2'd0)
+        race_hits[3][delta]++;
+    end
+  endtask
+
+  always @(posedge clk) race_sample();
+
+  // apb access
+  task automatic apb_write(bit [11:0] addr, bit [31:0] data);
+    bit [31:0] unused;
+    bit error;
+    bit timed_out;
+    apb_driver.access(1'b1, addr, data, 4'hf, unused, error, timed_out);
+    if (error || timed_out)
+      fail($sformatf("APB write %h: pslverr %0d timeout %0d", addr, error, timed_out));
+  endtask
+
+  task automatic apb_read(bit [11:0] addr, output bit [31:0] data);
+    bit error;
+    bit timed_out;
+    apb_driver.access(1'b0, addr, 32'h0, 4'h0, data, error, timed_out);
+    if (error || timed_out)
+      fail($sformatf("APB read %h: pslverr %0d timeout %0d", addr, error, timed_out));
+  endtask
+
+  task automatic apb_expect_error(bit write, bit [11:0] addr, bit [31:0] data);
+    bit [31:0] value;
+    bit error;
+    bit timed_out;
+    apb_driver.access(write, addr, data, 4'hf, value, error, timed_out);
+    check(error && !timed_out && (write || value == 32'h0), $sformatf(
+          "APB %s %h: pslverr %0d timeout %0d read data %h, expected PSLVERR and zero",
+          write ? "write" : "read",
+          addr,
+          error,
+          timed_out,
+          value
+          ));
+  endtask
+
+  task automatic table_write(int table_point, int index, int value);
+    apb_write(12'(32'(PHC_R_TBL_BASE) + 32'(PHC_R_TBL_STRIDE) * 32'(table_point) + 32'(4 * index)),
+              32'(value));
+    phc_dev_pkg::table_store_write(table_point, index, value);
+  endtask
+
+  // the device models take this at the next configuration load
+  task automatic dev_refresh_cfg(int mode, int postpone);
+    u_dev0.set_refresh_cfg(postpone, mode);
+    u_dev1.set_refresh_cfg(postpone, mode);
+  endtask
+
+  // configuration load
+  task automatic wait_init();
+    bit [31:0] status;
+    int waited = 0;
+    wait (rst_n);
+    do begin
+      repeat (256) @(posedge clk);
+      waited += 256;
+      apb_read(PHC_R_STATUS, status);
+    end while (!status[2] && waited < INIT_TIMEOUT);
+    check(status[2] && status[1:0] == 2'd0, $sformatf(
+          "initialization: STATUS %h after %0d cycles", status, waited));
+    check(point == 2'd0, $sformatf("initialization left the clock at point %0d", point));
+  endtask
+
+  task automatic switch_point(int target);
+    bit [31:0] status;
+    int waited = 0;
+    apb_write(PHC_R_CTRL, 32'h100 | 32'(target));
+    repeat (4) @(posedge clk);
+    do begin
+      repeat (32) @(posedge clk);
+      waited += 32;
+      apb_read(PHC_R_STATUS, status);
+    end while (status[3] && waited < SWITCH_TIMEOUT);
+    check(!status[3] && status[1:0] == 2'(target) && point == 2'(target), $sformatf(
+          "switch to point %0d: STATUS %h, clock point %0d after %0d cycles",
+          target,
+          status,
+          point,
+          waited
+          ));
+  endtask
+
+  // mapping changes only before any write, so the fill pattern still describes every unit
+  task automatic program_map(bit mode, bit [14:0] masks[5]);
+    apb_write(PHC_R_MAP, 32'(mode));
+    foreach (masks[i]) apb_write(12'(PHC_R_HASH_PC + 4 * i), 32'(masks[i]));
+    switch_point(int'(point));
+    sb.mem.map_mode  = mode;
+    sb.mem.hash_mask = masks;
+    $display("mapping mode %0d, hash masks %p", mode, masks);
+  endtask
+
+  task automatic set_refresh(int mode, int order, int postpone, int pull_in, int cont_enable,
+                             int cont_on, int cont_off);
+    apb_write(PHC_R_REF_CTRL,
+              32'(mode) | 32'(order) << 4 | 32'(postpone) << 8 | 32'(pull_in) << 12 |
+              32'(cont_enable) << 16);
+    apb_write(PHC_R_REF_CONT, 32'(cont_on & 5'h1f) | 32'(cont_off & 5'h1f) << 8);
+  endtask
+
+  task automatic load_refresh(int mode, int postpone);
+    dev_refresh_cfg(mode, postpone);
+    switch_point(int'(point));
+  endtask
+
+  // traffic
+  task automatic generator(int max_pending, int gap_max);
+    generator_running = 1'b1;
+    while (!generator_stop) begin
+      if (master.pending() < max_pending && rst_n) begin
+        bit write = percent(traffic.write_pct);
+        phc_axi_burst burst = traffic.make(write);
+        if (write) master.queue_write(burst);
+        else master.queue_read(burst);
+      end
+      repeat ($urandom_range(gap_max) + 1) @(posedge clk);
+    end
+    generator_running = 1'b0;
+  endtask
+
+  task automatic run_bursts(int count, int max_pending, int gap_max);
+    int issued = 0;
+    while (issued < count) begin
+      if (master.pending() < max_pending) begin
+        bit write = percent(traffic.write_pct);
+        phc_axi_burst burst = traffic.make(write);
+        if (write) master.queue_write(burst);
+        else master.queue_read(burst);
+        issued++;
+      end
+      repeat ($urandom_range(gap_max) + 1) @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_idle();
+    while (master.busy()) @(posedge clk);
+  endtask
+
+  task automatic start_generator(int max_pending, int gap_max);
+    generator_stop = 1'b0;
+    fork
+      generator(max_pending, gap_max);
+    join_none
+    @(posedge clk);
+  endtask
+
+  task automatic stop_generator();
+    generator_stop = 1'b1;
+    while (generator_running) @(posedge clk);
+  endtask
+
+  task automatic temperature_toggles(int count, int min_gap, int max_gap);
+    repeat (count) begin
+      repeat ($urandom_range(max_gap, min_gap)) @(posedge clk);
+      #($urandom_range(2500));
+      temp_hot = !temp_hot;
+    end
+  endtask
+
+  task automatic backpressure(int gap, int ready);
+    master.aw_gap_pct = gap;
+    master.w_gap_pct  = gap;
+    master.ar_gap_pct = gap;
+    master.rready_pct = ready;
+    master.bready_pct = ready;
+  endtask
+
+  function automatic phc_axi_burst unit_burst(bit write, bit [7:0] id, bit [31:0] addr);
+    phc_axi_burst burst = new;
+    burst.init(write, id, addr & ~32'h3f, 1, 3'd6, BURST_INCR);
+    return burst;
+  endfunction
+
+  function automatic bit [31:0] mode0_addr(int pc, int bg, int ba, int row, int col);
+    return 32'(row) << 15 | 32'(ba) << 13 | 32'(col) << 9 | 32'(bg) << 7 | 32'(pc) << 6;
+  endfunction
+
+  task automatic await(phc_axi_burst burst);
+    while (!burst.done) @(posedge clk);
+  endtask
+
+  // refresh counters against the interval
+  task automatic read_counters(output bit [31:0] count[2][2]);
+    for (int pc = 0; pc < 2; pc++) begin
+      apb_read(12'(32'(PHC_R_CNT_BASE) + 32'(PHC_R_CNT_STRIDE) * 32'(pc) + 32'(PHC_R_CNT_REFAB)),
+               count[pc][0]);
+      apb_read(12'(32'(PHC_R_CNT_BASE) + 32'(PHC_R_CNT_STRIDE) * 32'(pc) + 32'(PHC_R_CNT_REFPB)),
+               count[pc][1]);
+    end
+  endtask
+
+  task automatic check_refresh_rate(int mode, int postpone, int pull_in, int refi,
+                                    bit [31:0] first_count[2][2], bit [31:0] last_count[2][2],
+                                    longint cycles);
+    int ticks = int'(cycles / (longint'(refi) - 1));
+    int slack = postpone + pull_in + 2;
+    for (int pc = 0; pc < 2; pc++) begin
+      int done = int'(last_count[pc][mode-1] - first_count[pc][mode-1]);
+      int other = int'(last_count[pc][2-mode] - first_count[pc][2-mode]);
+      check(done >= ticks - slack && done <= ticks + slack && other == 0, $sformatf(
+            "PC%0d refresh count %0d (other mode %0d) over %0d cycles, interval %0d, expected %0d +- %0d",
+            pc,
+            done,
+            other,
+            cycles,
+            refi,
+            ticks,
+            slack
+            ));
+    end
+  endtask
+
+  task automatic debt_watch(int postpone, int pull_in, int samples);
+    bit [31:0] value;
+    repeat (samples) begin
+      repeat ($urandom_range(60, 20)) @(posedge clk);
+      apb_read(PHC_R_DEBT, value);
+      for (int pc = 0; pc < 2; pc++) begin
+        int debt = int'($signed(value[pc*8+:5]));
+        if (debt < -pull_in || debt > postpone)
+          fail($sformatf("PC%0d debt %0d outside [-%0d, %0d]", pc, debt, pull_in, postpone));
+      end
+    end
+    pass();
+  endtask
+
+  // tests
+  task automatic test_smoke();
+    phc_axi_burst write;
+    phc_axi_burst read;
+    bit [31:0] value;
+    apb_read(PHC_R_ID, value);
+    check(value == PHC_ID_VALUE, $sformatf("ID register %h", value));
+    write = unit_burst(1'b1, 8'd1, 32'h0012_3440);
+    master.queue_write(write);
+    await(write);
+    read = unit_burst(1'b0, 8'd2, 32'h0012_3440);
+    master.queue_read(read);
+    await(read);
+    check(sb.passed == 2, "smoke write and read did not both pass");
+    apb_expect_error(1'b0, 12'h500, 32'h0);
+    apb_expect_error(1'b1, PHC_R_CTRL, 32'h103);
+    apb_read(PHC_R_ERR, value);
+    check(value[3], $sformatf("ERR %h: PSLVERR bit not set", value));
+    apb_read(PHC_R_STATUS, value);
+    check(value[1:0] == 2'd0 && value[2] && !value[3], $sformatf(
+          "STATUS %h after a refused switch", value));
+  endtask
+
+  task automatic test_rand_mixed();
+    if (seed % 2 == 1) begin
+      bit [14:0] masks[5];
+      foreach (masks[i]) masks[i] = 15'($urandom);
+      program_map(1'b1, masks);
+    end
+    traffic.random_windows(4, 32'h1_0000);
+    traffic.add_window($urandom & 32'h3fff_ffc0, 32'h1000);
+    traffic.id_count = 32;
+    backpressure(30, 70);
+    master.w_ahead = percent(50);
+    fork
+      temperature_toggles(4, 3000, 12000);
+    join_none
+    run_bursts(6000, 12, 2);
+    wait_idle();
+  endtask
+
+  task automatic test_write_b_readback();
+    traffic.random_windows(2, 32'h4_0000);
+    traffic.partial_pct = 0;
+    traffic.long_pct = 5;
+    backpressure(20, 80);
+    repeat (300) begin
+      phc_axi_burst write = traffic.make(1'b1);
+      phc_axi_burst read = new;
+      master.queue_write(write);
+      await(write);
+      read.init(1'b0, 8'($urandom_range(255)), write.addr, write.beats, write.size, write.kind);
+      master.queue_read(read);
+      await(read);
+    end
+  endtask
+
+  task automatic test_single_id_stream();
+    bit [31:0] base = $urandom & 32'h3ffc_0000;
+    longint start_beats;
+    longint start_cycle;
+    backpressure(0, 100);
+
+    // fill a 64 KB region with long bursts of one id
+    for (int i = 0; i < 16; i++) begin
+      phc_axi_burst write = new;
+      write.init(1'b1, 8'd7, base + 32'(i) * 32'h1000, 64, 3'd6, BURST_INCR);
+      master.queue_write(write);
+    end
+    wait_idle();
+
+    // stream of single units, one id
+    start_beats = sb.stats.r_beats;
+    start_cycle = cycle_count;
+    for (int i = 0; i < 1024; i++) begin
+      while (master.pending() >= 16) @(posedge clk);
+      master.queue_read(unit_burst(1'b0, 8'd7, base + 32'(i) * 64));
+      if (i % 4 == 3) @(posedge clk);
+    end
+    wait_idle();
+    $display("PERF single_id_stream %0.1f %% target info -",
+             100.0 * real'(sb.stats.r_beats - start_beats) / real'(cycle_count - start_cycle));
+
+    // long bursts and interleaved writes on the same id
+    backpressure(10, 85);
+    for (int i = 0; i < 200; i++) begin
+      phc_axi_burst burst = new;
+      bit write = percent(30);
+      burst.init(write, 8'd7, base + 32'($urandom_range(15)) * 32'h1000 + 32'($urandom_range(3
+                 )) * 32'h400, $urandom_range(16, 1), 3'd6, BURST_INCR);
+      if (write) master.queue_write(burst);
+      else master.queue_read(burst);
+      while (master.pending() >= 8) @(posedge clk);
+    end
+    wait_idle();
+  endtask
+
+  task automatic test_decerr_mixed();
+    bit [31:0] value;
+    traffic.random_windows(3, 32'h1_0000);
+    traffic.decerr_pct = 30;
+    traffic.id_first   = 4;
+    traffic.id_count   = 1;
+    backpressure(20, 80);
+    run_bursts(400, 8, 2);
+    traffic.id_count = 8;
+    traffic.id_first = 0;
+    run_bursts(400, 8, 2);
+    wait_idle();
+    apb_read(PHC_R_ERR, value);
+    check(value[2], $sformatf("ERR %h: AXI DECERR bit not set", value));
+    apb_write(PHC_R_ERR, 32'h4);
+    apb_read(PHC_R_ERR, value);
+    check(!value[2], $sformatf("ERR %h: AXI DECERR bit not cleared by write 1", value));
+  endtask
+
+  task automatic test_full_queues();
+    bit [31:0] base = $urandom & 32'h3ff0_0000;
+    longint accepted;
+    longint last_accept;
+    longint w_stalls;
+    backpressure(0, 100);
+
+    // reads with R held until the port stops accepting
+    for (int i = 0; i < 64; i++) begin
+      phc_axi_burst write = new;
+      write.init(1'b1, 8'(i), base + 32'(i) * 32'h400, 16, 3'd6, BURST_INCR);
+      master.queue_write(write);
+    end
+    wait_idle();
+    master.r_hold = 1'b1;
+    accepted = master.ar_handshakes;
+    for (int i = 0; i < 400; i++)
+      master.queue_read(unit_burst(1'b0, 8'(i % 64), base + 32'(i) * 64));
+    last_accept = cycle_count;
+    while (cycle_count - last_accept < 2000) begin
+      longint count = master.ar_handshakes;
+      @(posedge clk);
+      if (master.ar_handshakes != count) last_accept = cycle_count;
+    end
+    accepted = master.ar_handshakes - accepted;
+    check(accepted >= 128 && accepted < 400, $sformatf("%0d reads accepted with R held", accepted));
+    $display("full_queues: %0d single-unit reads accepted with RREADY low", accepted);
+    master.r_hold = 1'b0;
+    wait_idle();
+
+    // writes to one bank alternating rows fill the write buffer, B held low
+    master.b_hold = 1'b1;
+    w_stalls = master.w_stall_cycles;
+    for (int i = 0; i < 160; i++) begin
+      phc_axi_burst write = unit_burst(1'b1, 8'(i % 16), base + mode0_addr(0, 1, 2, i % 2, i % 16));
+      master.queue_write(write);
+    end
+    repeat (1500) @(posedge clk);
+    master.b_hold = 1'b0;
+    wait_idle();
+    w_stalls = master.w_stall_cycles - w_stalls;
+    check(w_stalls > 100, $sformatf("write buffer never filled (%0d stalled W cycles)", w_stalls));
+    for (int i = 0; i < 32; i++)
+      master.queue_read(unit_burst(1'b0, 8'(i), base + mode0_addr(0, 1, 2, i % 2, i % 16)));
+
+    // both at once, R held for a while
+    traffic.random_windows(2, 32'h1_0000);
+    backpressure(0, 100);
+    master.r_hold = 1'b1;
+    fork
+      begin
+        repeat (3000) @(posedge clk);
+        master.r_hold = 1'b0;
+      end
+    join_none
+    run_bursts(600, 24, 0);
+    wait_idle();
+  endtask
+
+  task automatic reset_pulse();
+    #($urandom_range(2900, 100));
+    rst_n = 1'b0;
+    master.reset_drop();
+    sb.clear();
+    sb.mem.pattern_valid = 1'b1;
+    phc_dev_pkg::table_store_reset();
+    reset_guard = 1'b1;
+    dev_refresh_cfg(phc_dev_pkg::REF_PER_BANK, int'(PHC_CFG_RST_REF_POST));
+    repeat ($urandom_range(40, 3)) @(posedge clk);
+    #($urandom_range(2900, 100));
+    rst_n = 1'b1;
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    traffic.random_windows(3, 32'h1_0000);
+    traffic.id_count = 16;
+    for (int round = 0; round < 2; round++) begin
+      if (round == 1) switch_point(1);
+      backpressure(20, 80);
+      start_generator(10, 1);
+      repeat ($urandom_range(6000, 2000)) @(posedge clk);
+
+      // valids stay high through reset and initialization
+      backpressure(0, 100);
+      reset_guard_seen = 1'b0;
+      reset_pulse();
+      wait (reset_guard_seen);
+      check(axi.awvalid || axi.arvalid, "no request was waiting at the first accepting cycle");
+      wait_init();
+      repeat (3000) @(posedge clk);
+      stop_generator();
+      wait_idle();
+    end
+  endtask
+
+  task automatic refresh_window(int mode, int postpone, int pull_in, int refi);
+    bit [31:0] first_count[2][2];
+    bit [31:0] last_count[2][2];
+    longint start;
+    read_counters(first_count);
+    start = cycle_count;
+    start_generator(10, 3);
+    debt_watch(postpone, pull_in, 200);
+    stop_generator();
+    wait_idle();
+    read_counters(last_count);
+    check_refresh_rate(mode, postpone, pull_in, refi, first_count, last_count, cycle_count - start);
+  endtask
+
+  task automatic test_postpone_p1();
+    traffic.random_windows(4, 32'h1_0000);
+    backpressure(20, 90);
+
+    // tightest bounds
+    set_refresh(int'(PHC_REF_PER_BANK), 1, 1, 0, 1, 1, 0);
+    load_refresh(int'(PHC_REF_PER_BANK), 1);
+    refresh_window(int'(PHC_REF_PER_BANK), 1, 0, phc_dev_pkg::RESET_TABLE_P0.refi_pb);
+    set_refresh(int'(PHC_REF_ALL_BANK), 0, 1, 0, 1, 1, 0);
+    load_refresh(int'(PHC_REF_ALL_BANK), 1);
+    refresh_window(int'(PHC_REF_ALL_BANK), 1, 0, phc_dev_pkg::RESET_TABLE_P0.refi_ab);
+
+    // widest bounds
+    set_refresh(int'(PHC_REF_PER_BANK), 0, 8, 8, 1, 8, -8);
+    load_refresh(int'(PHC_REF_PER_BANK), 8);
+    refresh_window(int'(PHC_REF_PER_BANK), 8, 8, phc_dev_pkg::RESET_TABLE_P0.refi_pb);
+  endtask
+
+  task automatic test_insert_race();
+    bit [14:0] rows[3];
+    foreach (rows[i]) rows[i] = 15'($urandom);
+    backpressure(0, 100);
+    for (int phase = 0; phase < 2; phase++) begin
+      // a row-hit stream with a low postpone bound makes all-bank refresh close the bank with PREA
+      if (phase == 1) begin
+        set_refresh(int'(PHC_REF_ALL_BANK), 1, 2, 0, 1, 2, 0);
+        load_refresh(int'(PHC_REF_ALL_BANK), 2);
+      end
+      for (int i = 0; i < 3000; i++) begin
+        bit write = percent(35);
+        phc_axi_burst burst = unit_burst(
+            write,
+            8'($urandom_range(
+                31
+            )),
+            mode0_addr(
+                0,
+                0,
+                0,
+                int'(rows[(phase==1&&percent(
+                    90
+                ))?0 : $urandom_range(
+                    2
+                )]),
+                $urandom_range(
+                    15))
+        );
+        if (write) master.queue_write(burst);
+        else master.queue_read(burst);
+        repeat ($urandom_range(3 - 2 * phase)) @(posedge clk);
+        while (master.pending() >= 4 + 4 * phase) @(posedge clk);
+      end
+      wait_idle();
+    end
+    $display("insert_race: requests 0..7 cycles before ACT %p PRE %p PREA %p RDA %p", race_hits[0],
+             race_hits[1], race_hits[2], race_hits[3]);
+    check(
+        race_hits[0].sum() > 0 && race_hits[1].sum() > 0 && race_hits[2].sum() > 0 && race_hits[3].sum() > 0,
+        "insert_race: no request landed near a row command to the bank");
+  endtask
+
+  // one table at its limits that keeps both debt-bound constraints
+  function automatic phc_dev_pkg::phc_timing_t limit_table(int table_point);
+    phc_dev_pkg::phc_timing_t t = phc_dev_pkg::reset_table(table_point);
+    int half_pb;
+    int half_ab;
+    int closing;
+    int room;
+    bit rtw_long;
+    t.rl = percent(50) ? 3 : 24;
+    t.wl = percent(50) ? 2 : 12;
+    t.rcd_rd = percent(50) ? 2 : 16;
+    t.rcd_wr = percent(50) ? 2 : 16;
+    t.rp = percent(50) ? 1 : 12;
+    t.ras = percent(50) ? 1 : 20;
+    t.rc = percent(50) ? t.ras + t.rp : t.ras + t.rp + 12;
+    t.rtp = percent(50) ? 1 : 10;
+    t.wr = percent(50) ? 1 : 10;
+    t.rrd_s = percent(50) ? 1 : 8;
+    t.rrd_l = percent(50) ? t.rrd_s : t.rrd_s + 4;
+    t.faw = percent(50) ? t.rrd_s : 40;
+    t.ccd_s = percent(50) ? 2 : 6;
+    t.ccd_l = percent(50) ? t.ccd_s : t.ccd_s + 2;
+    t.wtr_s = percent(50) ? 1 : 8;
+    t.wtr_l = percent(50) ? t.wtr_s : t.wtr_s + 2;
+    rtw_long = percent(50);
+    t.rfc_pb = percent(50) ? 1 : 100;
+    t.rrefd = percent(50) ? 1 : 8;
+    t.mrd = percent(50) ? 1 : 10;
+    t.xp = percent(50) ? 1 : 10;
+    t.xs = percent(50) ? 1 : 150;
+    t.ckesr = percent(50) ? 1 : 10;
+    t.pd = percent(50) ? 1 : 10;
+    half_pb = (t.refi_pb - 1) >> 1;
+    half_ab = (t.refi_ab - 1) >> 1;
+    closing = t.ras;
+    if (t.rtp > closing) closing = t.rtp;
+    if (t.wl + 2 + t.wr > closing) closing = t.wl + 2 + t.wr;
+    // shrink the longest contributor one cycle at a time until a REFWAIT of one fits the bound
+    while (half_pb <= 1 + closing + t.rp + t.rrefd) begin
+      if (t.ras == closing && t.ras > 1) t.ras--;
+      else if (t.rtp == closing && t.rtp > 1) t.rtp--;
+      else if (t.wl + 2 + t.wr == closing && t.wr > 1) t.wr--;
+      else if (t.wl + 2 + t.wr == closing && t.wl > 2) t.wl--;
+      else if (t.rp > 1) t.rp--;
+      else t.rrefd--;
+      closing = t.ras;
+      if (t.rtp > closing) closing = t.rtp;
+      if (t.wl + 2 + t.wr > closing) closing = t.wl + 2 + t.wr;
+    end
+    if (t.rc < t.ras + t.rp) t.rc = t.ras + t.rp;
+    t.rtw = ((t.rl - t.wl + 3 > 1) ? t.rl - t.wl + 3 : 1) + (rtw_long ? 8 : 0);
+    if (t.wtr_l + t.rtp < t.wr) t.wtr_l = t.wr - t.rtp;
+    if (t.rtw + t.wl + 2 + t.wr < t.rtp) t.rtw = t.rtp - t.wl - 2 - t.wr;
+    room = half_pb - 1 - closing - t.rp - t.rrefd;
+    t.refwait = percent(50) ? 1 : room;
+    room = half_ab - 1 - t.refwait - closing - t.rp;
+    t.rfc_ab = percent(50) ? 1 : ((room < 200) ? room : 200);
+    if (t.rfc_ab < t.rfc_pb) t.rfc_ab = t.rfc_pb < room ? t.rfc_pb : room;
+    return t;
+  endfunction
+
+  task automatic program_table(int table_point, phc_dev_pkg::phc_timing_t t);
+    for (int i = 0; i < phc_dev_pkg::NUM_FIELDS; i++)
+      table_write(table_point, i, phc_dev_pkg::table_field(t, i));
+  endtask
+
+  task automatic test_timing_boundary();
+    int order[3] = '{1, 2, 0};
+    traffic.window_base.delete();
+    traffic.window_size.delete();
+    traffic.add_window(32'h0, 32'h1_0000);
+    traffic.add_window(mode0_addr(0, 0, 0, 5, 0), 32'h8000);
+    traffic.long_pct = 3;
+    backpressure(10, 90);
+    foreach (order[i]) begin
+      phc_dev_pkg::phc_timing_t t = limit_table(order[i]);
+      $display("timing_boundary: point %0d table %p", order[i], t);
+      program_table(order[i], t);
+      if (order[i] == 2) begin
+        set_refresh(int'(PHC_REF_ALL_BANK), 0, 8, 4, 1, 6, 1);
+        apb_write(PHC_R_PD, 32'h1 | 32'd6 << 16);
+      end else begin
+        set_refresh(int'(PHC_REF_PER_BANK), i % 2, 8, 4, 1, 6, 1);
+        apb_write(PHC_R_PD, 32'h0);
+      end
+      dev_refresh_cfg(order[i] == 2 ? phc_dev_pkg::REF_ALL_BANK : phc_dev_pkg::REF_PER_BANK, 8);
+      switch_point(order[i]);
+      fork
+        temperature_toggles(2, 2000, 6000);
+      join_none
+      for (int burst_set = 0; burst_set < 6; burst_set++) begin
+        run_bursts(150, 8, 1);
+        if (order[i] == 2) begin
+          wait_idle();
+          repeat ($urandom_range(200, 20)) @(posedge clk);
+        end
+      end
+      wait_idle();
+    end
+  endtask
+
+  // performance
+  task automatic read_load(int mode, int load_pct, int cycles, ref bit [31:0] next_addr);
+    repeat (cycles) begin
+      if (load_pct >= 100) begin
+        while (master.ar_queue.size() < 8) begin
+          bit [31:0] addr = (mode == 0) ? next_addr : ($urandom & 32'h3fff_ffc0);
+          next_addr = (next_addr + 64) & 32'h3fff_ffc0;
+          master.queue_read(unit_burst(1'b0, 8'($urandom_range(63)), addr));
+        end
+      end else if (percent(load_pct)) begin
+        master.queue_read(unit_burst(1'b0, 8'($urandom_range(63)), $urandom & 32'h3fff_ffc0));
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic measure_bandwidth(int mode, output real fraction);
+    bit [31:0] next_addr = $urandom & 32'h3fff_0000;
+    longint start_beats;
+    backpressure(0, 100);
+    read_load(mode, 100, PERF_WARMUP, next_addr);
+    start_beats = sb.stats.r_beats;
+    read_load(mode, 100, PERF_WINDOW, next_addr);
+    fraction = real'(sb.stats.r_beats - start_beats) / real'(PERF_WINDOW);
+    wait_idle();
+  endtask
+
+  task automatic perf_report(string name, real value, string unit, string op, real target, bit ok);
+    $display("PERF %s %0.1f %s target %s %0.1f", name, value, unit, op, target);
+    check(ok, $sformatf("%s %0.1f %s misses target %s %0.1f", name, value, unit, op, target));
+  endtask
+
+  task automatic test_perf_seq_read();
+    real fraction;
+    measure_bandwidth(0, fraction);
+    perf_report("perf_seq_read", 100.0 * fraction, "%", ">=", 88.0, fraction >= 0.88);
+  endtask
+
+  task automatic test_perf_rand_read();
+    real fraction;
+    measure_bandwidth(1, fraction);
+    perf_report("perf_rand_read", 100.0 * fraction, "%", ">=", 65.0, fraction >= 0.65);
+  endtask
+
+  task automatic test_perf_refresh_cost();
+    real with_refresh;
+    real without_refresh;
+    real cost;
+    measure_bandwidth(1, with_refresh);
+    set_refresh(int'(PHC_REF_OFF), 1, 8, 4, 1, 6, 1);
+    load_refresh(int'(PHC_REF_OFF), 8);
+    measure_bandwidth(1, without_refresh);
+    cost = 100.0 * (without_refresh - with_refresh) / without_refresh;
+    $display("perf_refresh_cost: per-bank %0.1f %%, refresh off %0.1f %% of peak",
+             100.0 * with_refresh, 100.0 * without_refresh);
+    perf_report("perf_refresh_cost", cost, "%", "<=", 3.0, cost <= 3.0);
+  endtask
+
+  task automatic latency_run(output int p99);
+    bit [31:0] unused = 0;
+    backpressure(0, 100);
+    read_load(1, 75, PERF_WARMUP, unused);
+    sb.stats.clear_latency();
+    read_load(1, 75, PERF_WINDOW, unused);
+    p99 = sb.stats.percentile(99);
+    $display("latency: %0d reads, mean %0.1f, p50 %0d, p99 %0d cycles", sb.stats.latency.size(),
+             sb.stats.mean(), sb.stats.percentile(50), p99);
+    wait_idle();
+  endtask
+
+  task automatic test_perf_latency();
+    int p99;
+    int p99_all_bank;
+    latency_run(p99);
+    perf_report("perf_latency", real'(p99), "cycles", "<=", 120.0, p99 <= 120);
+    set_refresh(int'(PHC_REF_ALL_BANK), 1, 8, 4, 1, 6, 1);
+    load_refresh(int'(PHC_REF_ALL_BANK), 8);
+    latency_run(p99_all_bank);
+    $display("PERF perf_latency_all_bank %0d cycles target none -", p99_all_bank);
+  endtask
+
+  // closing
+  task automatic finish_test();
+    int passed;
+    int failed;
+    finishing = 1'b1;
+    u_dev0.check_final();
+    u_dev1.check_final();
+    passed = sb.passed + checks_passed;
+    failed = sb.failed + checks_failed + int'(phc_dev_pkg::error_count);
+    $display("test %s seed %0d: %0d cycles, %0d R beats, %0d B, dev errors %0d", test_name, seed,
+             cycle_count, sb.stats.r_beats, sb.stats.b_count, phc_dev_pkg::error_count);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "test %s failed", test_name);
+    $finish;
+  endtask
+
+  // a falling edge before the first clock edge, since the flops start from random values
+  initial begin
+    rst_n = 1'b1;
+    temp_hot = 1'b0;
+    #1;
+    rst_n = 1'b0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    sb = new;
+    master = new(axi, sb);
+    apb_driver = new(apb);
+    traffic = new;
+    master.drive_idle();
+    apb_driver.drive_idle();
+    sb.mem.pattern_valid = 1'b1;
+    $display("test %s seed %0d", test_name, seed);
+
+    // The reset synchronizer output can start low from random initialization, so the design flops
+    // take their reset only at the first clock edge and show random values at that edge.
+    @(posedge clk);
+    #1;
+    phc_dev_pkg::error_log_clear();
+    message_count = 0;
+
+    #($urandom_range(40_000, 20_000));
+    rst_n = 1'b1;
+    wait_init();
+    test_start = cycle_count;
+
+    case (test_name)
+      "smoke": test_smoke();
+      "rand_mixed": test_rand_mixed();
+      "write_b_readback": test_write_b_readback();
+      "single_id_stream": test_single_id_stream();
+      "decerr_mixed": test_decerr_mixed();
+      "full_queues": test_full_queues();
+      "reset_mid_traffic": test_reset_mid_traffic();
+      "postpone_p1": test_postpone_p1();
+      "insert_race": test_insert_race();
+      "timing_boundary": test_timing_boundary();
+      "perf_seq_read": test_perf_seq_read();
+      "perf_rand_read": test_perf_rand_read();
+      "perf_refresh_cost": test_perf_refresh_cost();
+      "perf_latency": test_perf_latency();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    wait_idle();
+    repeat (200) @(posedge clk);
+    finish_test();
+  end
+
+endmodule

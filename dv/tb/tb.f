@@ -1,0 +1,3 @@
+dv/tb/phc_tb_if.sv
+dv/tb/phc_tb_pkg.sv
+dv/tb/phc_tb_top.sv
