@@ -10,9 +10,11 @@ RTL_F := rtl/phc_top.f
 SYN_F := syn/asap7/asap7.f
 TB_F := -f dv/tb/dev.f -f dv/tb/tb.f -f dv/checkers/checkers.f
 
-.PHONY: all lint test elab model formal mutants synth pnr clean tb
+.PHONY: all ci lint test unit unit-btt elab model formal mutants synth clean tb
 
 all: lint elab test
+
+ci: lint elab test
 
 lint:
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module phc_top
@@ -23,14 +25,26 @@ lint:
 tb: $(TB_BIN)
 
 $(TB_BIN): $(shell find rtl dv/tb dv/checkers -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.f')
+	mkdir -p $(BUILD)
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl/include -f $(RTL_F) $(TB_F) \
 	  --top-module phc_tb_top -Mdir $(BUILD)/dv/obj -o phc_tb -j $(JOBS) > $(BUILD)/dv_build.log 2>&1 \
 	  || (tail -40 $(BUILD)/dv_build.log; exit 1)
 
-test: $(TB_BIN)
-	scripts/run_tests.sh $(TB_BIN) dv/tests.list dv/known_issues.list $(BUILD)/tests $(JOBS)
+test: $(TB_BIN) unit
+	cat dv/tests.list dv/tests_*.list > $(BUILD)/all_tests.list 2>/dev/null; scripts/run_tests.sh $(TB_BIN) $(BUILD)/all_tests.list dv/known_issues.list $(BUILD)/tests $(JOBS)
+
+unit: unit-btt
+
+unit-btt:
+	mkdir -p $(BUILD)/btt
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Irtl/include --top-module phc_btt_tb \
+	  -Mdir $(BUILD)/btt/obj -o phc_btt_tb -j $(JOBS) -f rtl/btt/btt.f dv/checkers/phc_btt_chk.sv \
+	  dv/unit/btt/phc_btt_tb.sv > $(BUILD)/btt_build.log 2>&1 || (tail -30 $(BUILD)/btt_build.log; exit 1)
+	$(BUILD)/btt/obj/phc_btt_tb | tee $(BUILD)/btt_unit.log | tail -3
+	@grep -qE '^[1-9][0-9]* passed, 0 failed' $(BUILD)/btt_unit.log
 
 elab:
+	mkdir -p $(BUILD)
 	yosys -q -l $(BUILD)/elab.log -s scripts/elab.ys
 
 model:

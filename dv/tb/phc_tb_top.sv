@@ -991,6 +991,11 @@ module phc_tb_top;
   endtask
 
   // a falling edge before the first clock edge, since the flops start from random values
+  // tests of the scheduler and refresh, of power and frequency, and of the registers
+  `include "phc_tests_sched.svh"
+  `include "phc_tests_power.svh"
+  `include "phc_tests_regs.svh"
+
   initial begin
     rst_n = 1'b1;
     temp_hot = 1'b0;
@@ -1035,7 +1040,13 @@ module phc_tb_top;
       "perf_rand_read": test_perf_rand_read();
       "perf_refresh_cost": test_perf_refresh_cost();
       "perf_latency": test_perf_latency();
-      default: fail($sformatf("unknown test %s", test_name));
+      default: begin
+        bit found = 1'b0;
+        sched_tests(test_name, found);
+        if (!found) power_tests(test_name, found);
+        if (!found) regs_tests(test_name, found);
+        if (!found) fail($sformatf("unknown test %s", test_name));
+      end
     endcase
 
     wait_idle();

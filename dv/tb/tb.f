@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/phc_tb_if.sv
 dv/tb/phc_tb_pkg.sv
 dv/tb/phc_tb_top.sv
