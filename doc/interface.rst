@@ -59,8 +59,9 @@ No port accepts a transfer while the logic behind it is in reset or before initi
 
 * AWREADY, WREADY and ARREADY are low from the assertion of ``rst_n`` until STATUS.INIT_DONE is set.
 * BVALID and RVALID are low during reset.
-* PREADY is low while the internal reset is asserted. The APB port answers accesses from the first cycle
-  after the internal reset is released.
+* PREADY is low while the internal reset is asserted and in the first cycle after its release. The APB port
+  answers accesses from the second cycle after the internal reset is released, that is from the third
+  rising edge of ``clk`` after ``rst_n`` rises.
 * The PHY command valids and ``phc_phy_wdata_valid`` are low during reset, and read beats on
   ``phc_phy_rdata_valid`` are ignored.
 

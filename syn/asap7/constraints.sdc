@@ -2,7 +2,8 @@ set clk_period 3000
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n phc_temp_hot phc_clk_ack phc_clk_ack_point*}]]
+set clk_port [get_ports clk]
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
 set_input_delay -max 900 -clock clk $data_inputs
 set_input_delay -min 100 -clock clk $data_inputs
 set_output_delay -max 900 -clock clk [all_outputs]

@@ -1,17 +1,25 @@
-# slow-corner timing of the synthesized netlist, before placement
-set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-foreach lib [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] {
+# slow-corner timing of the synthesized netlist before placement, after fanout buffering
+set platform $::env(FLOW_HOME)/platforms/asap7
+read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+read_lef $platform/lef/fakeregfile_64x64.lef
+foreach lib [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] {
   read_liberty $lib
 }
-read_liberty $lib_dir/fakeregfile_64x64.lib
+read_liberty $platform/lib/NLDM/fakeregfile_64x64.lib
 read_verilog $::env(PHC_NETLIST)
 link_design phc_top
 read_sdc $::env(PHC_SDC)
+source $platform/setRC.tcl
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_max_fanout 24 [current_design]
+repair_design
 
+# resets are unbuffered before placement, so only the data paths are reported
 puts "worst slack"
-report_worst_slack -max
-report_tns
-report_checks -path_delay max -format full_clock_expanded -digits 1
+report_worst_slack -max -digits 1
+report_tns -digits 1
+report_checks -path_group clk -path_delay max -group_path_count 5 -digits 1
 
 set summary [open $::env(PHC_OUT)/timing_summary.txt w]
 foreach unit {u_fe u_rrp u_fpu u_regs g_pc[0].u_sch g_pc[0].u_btt g_pc[0].u_ref} {
@@ -20,7 +28,7 @@ foreach unit {u_fe u_rrp u_fpu u_regs g_pc[0].u_sch g_pc[0].u_btt g_pc[0].u_ref}
     puts $summary "$unit: no pins found"
     continue
   }
-  set path [find_timing_paths -through $pins -path_delay max -group_path_count 1]
+  set path [find_timing_paths -through $pins -path_delay max -group_path_count 1 -path_group clk]
   if {[llength $path] == 0} {
     puts $summary "$unit: no constrained path"
     continue
