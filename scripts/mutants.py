@@ -19,13 +19,27 @@ FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 def candidates(unit):
     rows = []
     for path in sorted(Path("rtl", unit).glob("*.v")):
+        in_reset = False
         for number, text in enumerate(path.read_text().splitlines(), 1):
             body = text.split("//")[0]
-            if not body.strip() or re.match(r"\s*(input|output|wire|reg|localparam|parameter|`)", body):
+            # reset branches are skipped: a wrong reset value is found by the random initial state
+            if "rst_n" in body:
+                in_reset = "if (!rst_n)" in body
                 continue
+            if in_reset:
+                in_reset = not re.match(r"\s*end else", body)
+                continue
+            if not body.strip() or re.match(r"\s*(input|output|wire|reg|integer|localparam|parameter|`)", body):
+                continue
+            if "begin :" in body:
+                continue
+            # a nonblocking assignment is not a comparison
+            nba = re.match(r"\s*[\w\[\]\.:+*()%{}, -]+?\s*<=", body)
+            start = nba.end() if nba else 0
             for old, new in OPERATORS:
-                if old in body:
-                    rows.append((str(path), number, text, text.replace(old, new, 1)))
+                where = body.find(old, start)
+                if where >= 0:
+                    rows.append((str(path), number, text, text[:where] + new + text[where + len(old):]))
                     break
     return rows
 
@@ -36,7 +50,8 @@ def draw(table, unit, count, seed, test):
     pool = [c for c in candidates(unit) if (c[0], str(c[1])) not in taken]
     lines = "\n".join(f"{i}" for i in range(len(pool)))
     order = subprocess.run(
-        ["bash", "-c", f"shuf --random-source=<(yes {seed})"],
+        ["bash", "-c", f"shuf --random-source=<(openssl enc -aes-256-ctr -pass pass:{seed} -nosalt"
+         " </dev/zero 2>/dev/null)"],
         input=lines, capture_output=True, text=True, check=True).stdout.split()
     picked_control, picked_data = [], []
     for index in map(int, order):
