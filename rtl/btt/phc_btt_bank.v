@@ -1,0 +1,276 @@
+module phc_btt_bank (
+    clk,
+    rst_n,
+    phc_btt_bank_clear,
+    phc_btt_bank_act,
+    phc_btt_bank_pre,
+    phc_btt_bank_prea,
+    phc_btt_bank_refpb,
+    phc_btt_bank_rd,
+    phc_btt_bank_wr,
+    phc_btt_bank_auto,
+    phc_btt_bank_row_in,
+    phc_btt_bank_t_rcdrd,
+    phc_btt_bank_t_rcdwr,
+    phc_btt_bank_t_rp,
+    phc_btt_bank_t_ras,
+    phc_btt_bank_t_rc,
+    phc_btt_bank_t_rtp,
+    phc_btt_bank_t_wrrec,
+    phc_btt_bank_t_rfcpb,
+    phc_btt_bank_one_rcdrd,
+    phc_btt_bank_one_rcdwr,
+    phc_btt_bank_one_rp,
+    phc_btt_bank_one_ras,
+    phc_btt_bank_one_rc,
+    phc_btt_bank_one_rtp,
+    phc_btt_bank_one_rfcpb,
+    phc_btt_bank_act_ready_d,
+    phc_btt_bank_pre_ready_d,
+    phc_btt_bank_rd_ready_d,
+    phc_btt_bank_wr_ready_d,
+    phc_btt_bank_idle_ready_d,
+    phc_btt_bank_prea_ready_d,
+    phc_btt_bank_rfcpb_busy_d,
+    phc_btt_bank_open_d,
+    phc_btt_bank_row_q
+);
+
+  // shared constants, of which each unit uses a few
+  /* verilator lint_off UNUSEDPARAM */
+  `include "phc_defs.vh"
+  `include "phc_table.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer WRREC_W = 9;
+
+  input wire clk;
+  input wire rst_n;
+  input wire phc_btt_bank_clear;
+  input wire phc_btt_bank_act;
+  input wire phc_btt_bank_pre;
+  input wire phc_btt_bank_prea;
+  input wire phc_btt_bank_refpb;
+  input wire phc_btt_bank_rd;
+  input wire phc_btt_bank_wr;
+  input wire phc_btt_bank_auto;
+  input wire [PHC_ROW_W-1:0] phc_btt_bank_row_in;
+  input wire [PHC_T_RCDRD_W-1:0] phc_btt_bank_t_rcdrd;
+  input wire [PHC_T_RCDWR_W-1:0] phc_btt_bank_t_rcdwr;
+  input wire [PHC_T_RP_W-1:0] phc_btt_bank_t_rp;
+  input wire [PHC_T_RAS_W-1:0] phc_btt_bank_t_ras;
+  input wire [PHC_T_RC_W-1:0] phc_btt_bank_t_rc;
+  input wire [PHC_T_RTP_W-1:0] phc_btt_bank_t_rtp;
+  input wire [WRREC_W-1:0] phc_btt_bank_t_wrrec;
+  input wire [PHC_T_RFCPB_W-1:0] phc_btt_bank_t_rfcpb;
+  input wire phc_btt_bank_one_rcdrd;
+  input wire phc_btt_bank_one_rcdwr;
+  input wire phc_btt_bank_one_rp;
+  input wire phc_btt_bank_one_ras;
+  input wire phc_btt_bank_one_rc;
+  input wire phc_btt_bank_one_rtp;
+  input wire phc_btt_bank_one_rfcpb;
+  output wire phc_btt_bank_act_ready_d;
+  output wire phc_btt_bank_pre_ready_d;
+  output wire phc_btt_bank_rd_ready_d;
+  output wire phc_btt_bank_wr_ready_d;
+  output wire phc_btt_bank_idle_ready_d;
+  output wire phc_btt_bank_prea_ready_d;
+  output wire phc_btt_bank_rfcpb_busy_d;
+  output wire phc_btt_bank_open_d;
+  output wire [PHC_ROW_W-1:0] phc_btt_bank_row_q;
+
+  reg phc_btt_bank_active_q;
+  reg phc_btt_bank_pending_q;
+  reg phc_btt_bank_pending_wr_q;
+  reg [PHC_ROW_W-1:0] phc_btt_bank_row_r;
+  wire phc_btt_bank_active_d;
+  wire phc_btt_bank_pending_d;
+  wire phc_btt_bank_pending_wr_d;
+  wire phc_btt_bank_column;
+  wire phc_btt_bank_fire;
+  wire phc_btt_bank_close;
+
+  wire phc_btt_bank_rcdrd_ready_d;
+  wire phc_btt_bank_rcdwr_ready_d;
+  wire phc_btt_bank_rp_ready_d;
+  wire phc_btt_bank_ras_ready_d;
+  wire phc_btt_bank_rc_ready_d;
+  wire phc_btt_bank_rtp_ready_d;
+  wire phc_btt_bank_wrrec_ready_d;
+  wire phc_btt_bank_rfcpb_ready_d;
+  reg phc_btt_bank_ras_ready_q;
+  reg phc_btt_bank_rtp_ready_q;
+  reg phc_btt_bank_wrrec_ready_q;
+
+  // auto-precharge fires in the first cycle an explicit PRE would be legal,
+  // ignoring the write recovery after RDA and tRTP after WRA
+  assign phc_btt_bank_column = phc_btt_bank_rd | phc_btt_bank_wr;
+  assign phc_btt_bank_fire = phc_btt_bank_pending_q & phc_btt_bank_ras_ready_q &
+      (phc_btt_bank_pending_wr_q ? phc_btt_bank_wrrec_ready_q : phc_btt_bank_rtp_ready_q);
+  assign phc_btt_bank_close = phc_btt_bank_pre | phc_btt_bank_prea | phc_btt_bank_fire;
+
+  // bank state
+  assign phc_btt_bank_active_d = phc_btt_bank_act | (phc_btt_bank_active_q & ~phc_btt_bank_close);
+  assign phc_btt_bank_pending_d = (phc_btt_bank_column & phc_btt_bank_auto) |
+      (phc_btt_bank_pending_q & ~phc_btt_bank_fire & ~phc_btt_bank_prea);
+  assign phc_btt_bank_pending_wr_d = (phc_btt_bank_column & phc_btt_bank_auto) ?
+      phc_btt_bank_wr : phc_btt_bank_pending_wr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_btt_bank_active_q <= 1'b0;
+      phc_btt_bank_pending_q <= 1'b0;
+      phc_btt_bank_pending_wr_q <= 1'b0;
+      phc_btt_bank_ras_ready_q <= 1'b1;
+      phc_btt_bank_rtp_ready_q <= 1'b1;
+      phc_btt_bank_wrrec_ready_q <= 1'b1;
+    end else if (phc_btt_bank_clear) begin
+      phc_btt_bank_active_q <= 1'b0;
+      phc_btt_bank_pending_q <= 1'b0;
+      phc_btt_bank_pending_wr_q <= 1'b0;
+      phc_btt_bank_ras_ready_q <= 1'b1;
+      phc_btt_bank_rtp_ready_q <= 1'b1;
+      phc_btt_bank_wrrec_ready_q <= 1'b1;
+    end else begin
+      phc_btt_bank_active_q <= phc_btt_bank_active_d;
+      phc_btt_bank_pending_q <= phc_btt_bank_pending_d;
+      phc_btt_bank_pending_wr_q <= phc_btt_bank_pending_wr_d;
+      phc_btt_bank_ras_ready_q <= phc_btt_bank_ras_ready_d;
+      phc_btt_bank_rtp_ready_q <= phc_btt_bank_rtp_ready_d;
+      phc_btt_bank_wrrec_ready_q <= phc_btt_bank_wrrec_ready_d;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_btt_bank_row_r <= {PHC_ROW_W{1'b0}};
+    end else if (phc_btt_bank_act) begin
+      phc_btt_bank_row_r <= phc_btt_bank_row_in;
+    end
+  end
+
+  // bank timers
+  phc_btt_timer #(
+      .WIDTH(PHC_T_RCDRD_W)
+  ) u_rcdrd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phc_btt_timer_clear(phc_btt_bank_clear),
+      .phc_btt_timer_load(phc_btt_bank_act),
+      .phc_btt_timer_value(phc_btt_bank_t_rcdrd),
+      .phc_btt_timer_value_one(phc_btt_bank_one_rcdrd),
+      .phc_btt_timer_ready_d(phc_btt_bank_rcdrd_ready_d)
+  );
+
+  phc_btt_timer #(
+      .WIDTH(PHC_T_RCDWR_W)
+  ) u_rcdwr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phc_btt_timer_clear(phc_btt_bank_clear),
+      .phc_btt_timer_load(phc_btt_bank_act),
+      .phc_btt_timer_value(phc_btt_bank_t_rcdwr),
+      .phc_btt_timer_value_one(phc_btt_bank_one_rcdwr),
+      .phc_btt_timer_ready_d(phc_btt_bank_rcdwr_ready_d)
+  );
+
+  phc_btt_timer #(
+      .WIDTH(PHC_T_RP_W)
+  ) u_rp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phc_btt_timer_clear(phc_btt_bank_clear),
+      .phc_btt_timer_load(phc_btt_bank_close),
+      .phc_btt_timer_value(phc_btt_bank_t_rp),
+      .phc_btt_timer_value_one(phc_btt_bank_one_rp),
+      .phc_btt_timer_ready_d(phc_btt_bank_rp_ready_d)
+  );
+
+  phc_btt_timer #(
+      .WIDTH(PHC_T_RAS_W)
+  ) u_ras (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phc_btt_timer_clear(phc_btt_bank_clear),
+      .phc_btt_timer_load(phc_btt_bank_act),
+      .phc_btt_timer_value(phc_btt_bank_t_ras),
+      .phc_btt_timer_value_one(phc_btt_bank_one_ras),
+      .phc_btt_timer_ready_d(phc_btt_bank_ras_ready_d)
+  );
+
+  phc_btt_timer #(
+      .WIDTH(PHC_T_RC_W)
+  ) u_rc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phc_btt_timer_clear(phc_btt_bank_clear),
+      .phc_btt_timer_load(phc_btt_bank_act),
+      .phc_btt_timer_value(phc_btt_bank_t_rc),
+      .phc_btt_timer_value_one(phc_btt_bank_one_rc),
+      .phc_btt_timer_ready_d(phc_btt_bank_rc_ready_d)
+  );
+
+  phc_btt_timer #(
+      .WIDTH(PHC_T_RTP_W)
+  ) u_rtp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phc_btt_timer_clear(phc_btt_bank_clear),
+      .phc_btt_timer_load(phc_btt_bank_rd),
+      .phc_btt_timer_value(phc_btt_bank_t_rtp),
+      .phc_btt_timer_value_one(phc_btt_bank_one_rtp),
+      .phc_btt_timer_ready_d(phc_btt_bank_rtp_ready_d)
+  );
+
+  // write recovery is at least 3 cycles, so its one-cycle flag is constant
+  phc_btt_timer #(
+      .WIDTH(WRREC_W)
+  ) u_wrrec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phc_btt_timer_clear(phc_btt_bank_clear),
+      .phc_btt_timer_load(phc_btt_bank_wr),
+      .phc_btt_timer_value(phc_btt_bank_t_wrrec),
+      .phc_btt_timer_value_one(1'b0),
+      .phc_btt_timer_ready_d(phc_btt_bank_wrrec_ready_d)
+  );
+
+  phc_btt_timer #(
+      .WIDTH(PHC_T_RFCPB_W)
+  ) u_rfcpb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phc_btt_timer_clear(phc_btt_bank_clear),
+      .phc_btt_timer_load(phc_btt_bank_refpb),
+      .phc_btt_timer_value(phc_btt_bank_t_rfcpb),
+      .phc_btt_timer_value_one(phc_btt_bank_one_rfcpb),
+      .phc_btt_timer_ready_d(phc_btt_bank_rfcpb_ready_d)
+  );
+
+  // readiness for the next cycle
+  wire phc_btt_bank_closed_d;
+  wire phc_btt_bank_usable_d;
+
+  assign phc_btt_bank_closed_d = phc_btt_bank_clear | ~phc_btt_bank_active_d;
+  assign phc_btt_bank_usable_d = ~phc_btt_bank_clear & phc_btt_bank_active_d &
+      ~phc_btt_bank_pending_d;
+
+  assign phc_btt_bank_idle_ready_d = phc_btt_bank_closed_d & phc_btt_bank_rp_ready_d &
+      phc_btt_bank_rfcpb_ready_d;
+  assign phc_btt_bank_act_ready_d = phc_btt_bank_idle_ready_d & phc_btt_bank_rc_ready_d;
+  assign phc_btt_bank_pre_ready_d = phc_btt_bank_usable_d & phc_btt_bank_ras_ready_d &
+      phc_btt_bank_rtp_ready_d & phc_btt_bank_wrrec_ready_d;
+  assign phc_btt_bank_rd_ready_d = phc_btt_bank_usable_d & phc_btt_bank_rcdrd_ready_d;
+  assign phc_btt_bank_wr_ready_d = phc_btt_bank_usable_d & phc_btt_bank_rcdwr_ready_d;
+
+  // PREA may meet a pending auto-precharge only in the cycle it fires
+  assign phc_btt_bank_prea_ready_d = phc_btt_bank_closed_d | (phc_btt_bank_ras_ready_d &
+      (~phc_btt_bank_pending_d ? (phc_btt_bank_rtp_ready_d & phc_btt_bank_wrrec_ready_d) :
+       phc_btt_bank_pending_wr_d ? phc_btt_bank_wrrec_ready_d : phc_btt_bank_rtp_ready_d));
+
+  assign phc_btt_bank_rfcpb_busy_d = ~phc_btt_bank_rfcpb_ready_d;
+  assign phc_btt_bank_open_d = phc_btt_bank_usable_d;
+  assign phc_btt_bank_row_q = phc_btt_bank_row_r;
+
+endmodule
