@@ -103,11 +103,10 @@ module phc_btt_bank (
   reg phc_btt_bank_rtp_ready_q;
   reg phc_btt_bank_wrrec_ready_q;
 
-  // auto-precharge fires in the first cycle an explicit PRE would be legal,
-  // ignoring the write recovery after RDA and tRTP after WRA
+  // auto-precharge fires in the first cycle an explicit PRE would be legal
   assign phc_btt_bank_column = phc_btt_bank_rd | phc_btt_bank_wr;
   assign phc_btt_bank_fire = phc_btt_bank_pending_q & phc_btt_bank_ras_ready_q &
-      (phc_btt_bank_pending_wr_q ? phc_btt_bank_wrrec_ready_q : phc_btt_bank_rtp_ready_q);
+      phc_btt_bank_rtp_ready_q & phc_btt_bank_wrrec_ready_q;
   assign phc_btt_bank_close = phc_btt_bank_pre | phc_btt_bank_prea | phc_btt_bank_fire;
 
   // bank state
@@ -266,8 +265,7 @@ module phc_btt_bank (
 
   // PREA may meet a pending auto-precharge only in the cycle it fires
   assign phc_btt_bank_prea_ready_d = phc_btt_bank_closed_d | (phc_btt_bank_ras_ready_d &
-      (~phc_btt_bank_pending_d ? (phc_btt_bank_rtp_ready_d & phc_btt_bank_wrrec_ready_d) :
-       phc_btt_bank_pending_wr_d ? phc_btt_bank_wrrec_ready_d : phc_btt_bank_rtp_ready_d));
+      phc_btt_bank_rtp_ready_d & phc_btt_bank_wrrec_ready_d);
 
   assign phc_btt_bank_rfcpb_busy_d = ~phc_btt_bank_rfcpb_ready_d;
   assign phc_btt_bank_open_d = phc_btt_bank_usable_d;

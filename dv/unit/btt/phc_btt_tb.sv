@@ -217,8 +217,10 @@ module phc_btt_tb;
       else t_rd[b] = c;
       if (auto_pre) begin
         pend[b] = 1;
-        tp[b]   = write ? c + wrrec() : c + t[PHC_TF_RTP];
-        if (t_act[b] + t[PHC_TF_RAS] > tp[b]) tp[b] = t_act[b] + t[PHC_TF_RAS];
+        // the internal precharge waits for every precharge rule of the bank
+        tp[b]   = t_act[b] + t[PHC_TF_RAS];
+        if (t_rd[b] + t[PHC_TF_RTP] > tp[b]) tp[b] = t_rd[b] + t[PHC_TF_RTP];
+        if (t_wr[b] + wrrec() > tp[b]) tp[b] = t_wr[b] + wrrec();
       end
     endfunction
   endclass
@@ -724,11 +726,11 @@ module phc_btt_tb;
         v + 14);
     add("PREA with RDA pending", PHC_TF_RAS, v + 6, rp, 1, K_ACT, 12, S_RDA, 12, n, 0, n, 0, 0,
         K_PREA, 0, v + 6);
-    // PREA in the cycle an auto-precharge fires, with an older write or read still recovering
+    // an older write or read still recovering delays the auto-precharge and the PREA with it
     add("PREA at RDA precharge", PHC_TF_WR, v + 10, PHC_TF_RTP, v, K_ACT, 13, S_WR, 13, S_RDA, 13,
-        n, 0, 2, K_PREA, 0, v);
+        n, 0, 1, K_PREA, 0, v + 14);
     add("PREA at WRA precharge", PHC_TF_RTP, v + 20, PHC_TF_WR, v, K_ACT, 14, S_RD, 14, S_WRA, 14,
-        n, 0, 2, K_PREA, 0, 4 + v);
+        n, 0, 1, K_PREA, 0, v + 20);
   endfunction
 
   task automatic run_directed();
