@@ -8,7 +8,7 @@ export TMPDIR := /tmp
 
 RTL_F := rtl/phc_top.f
 SYN_F := syn/asap7/asap7.f
-TB_F := -f dv/tb/dev.f -f dv/tb/tb.f -f dv/checkers/checkers.f
+TB_F := -f dv/tb/dev.f -f dv/tb/tb.f -f dv/tb/regs_dpi.f -f dv/checkers/checkers.f
 
 .PHONY: all ci lint test unit unit-btt elab model formal mutants synth clean tb
 
@@ -25,7 +25,7 @@ lint:
 tb: $(TB_BIN)
 
 $(TB_BIN): $(shell find rtl dv/tb dv/checkers -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.f')
-	mkdir -p $(BUILD)
+	mkdir -p $(BUILD)/dv/obj
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl/include -f $(RTL_F) $(TB_F) \
 	  --top-module phc_tb_top -Mdir $(BUILD)/dv/obj -o phc_tb -j $(JOBS) > $(BUILD)/dv_build.log 2>&1 \
 	  || (tail -40 $(BUILD)/dv_build.log; exit 1)

@@ -59,9 +59,8 @@ No port accepts a transfer while the logic behind it is in reset or before initi
 
 * AWREADY, WREADY and ARREADY are low from the assertion of ``rst_n`` until STATUS.INIT_DONE is set.
 * BVALID and RVALID are low during reset.
-* PREADY is low while the internal reset is asserted and in the first cycle after its release. The APB port
-  answers accesses from the second cycle after the internal reset is released, that is from the third
-  rising edge of ``clk`` after ``rst_n`` rises.
+* PREADY is low while the internal reset is asserted. The APB port answers accesses from the first cycle
+  after the internal reset is released.
 * The PHY command valids and ``phc_phy_wdata_valid`` are low during reset, and read beats on
   ``phc_phy_rdata_valid`` are ignored.
 
@@ -645,8 +644,10 @@ early, and the tracker permits each command from exactly the first cycle the rul
    * - tXS
      - SRX to any command
 
-The internal precharge of an RDA issued at T takes place at max(T + tRTP, T\ :sub:`ACT` + tRAS), and that
-of a WRA at max(T + WL + 2 + tWR, T\ :sub:`ACT` + tRAS), where T\ :sub:`ACT` is the cycle of the bank's ACT.
+The internal precharge of an RDA or WRA takes place in the first cycle in which an explicit PRE to the bank
+would be legal: at max(T\ :sub:`ACT` + tRAS, T\ :sub:`RD` + tRTP, T\ :sub:`WR` + WL + 2 + tWR), where
+T\ :sub:`ACT` is the cycle of the bank's ACT and T\ :sub:`RD` and T\ :sub:`WR` are the cycles of the last read
+and the last write to the bank, the RDA or WRA itself included.
 Bank state rules apply as well. ACT and REFpb need the bank closed, RD, RDA, WR and WRA need it open to the
 unit's row with no precharge pending, and PRE needs it open. REFab, MRS and SRE need every bank closed.
 Between PDE and PDX the only command is PDX, and between SRE and SRX the only command is SRX.
@@ -1431,9 +1432,12 @@ holds for the reset values at all three points.
        this mode
    * - Watermarks
      - SCH_WM.LOW < SCH_WM.HIGH
-   * - Auto-precharge
-     - tWTR_L + tRTP ≥ tWR, and tRTW + WL + 2 + tWR ≥ tRTP, so that the internal precharge of an RDA
-       or WRA never falls inside the recovery of an earlier WR or RD to its bank
+   * - Per-bank refresh recovery
+     - tRFCpb < (16 − P − pull-in − 1) × ((tREFIpb − 1) >> 1), so that a round of 16 REFpb can never
+       come back to a bank that is still inside tRFCpb
+   * - Power-down with continuous refresh
+     - REF_CONT enable threshold ≥ 1 when power-down is enabled, so that no claim is pending at debt 0
+       while the schedulers are held
 
 The debt bound states that the halved interval exceeds the longest claim, so at most one tick can arrive
 while a claim is served and the debt never passes P. tRFCpb is absent from the per-bank bound because a

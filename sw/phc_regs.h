@@ -203,14 +203,14 @@
 /* table reset values of points 0, 1 and 2 (333, 200 and 100 MHz), indexed by PHC_TF_*;
    the mode-register words reset to zero */
 #define PHC_TBL_RST_FIELDS 28u
-#define PHC_TBL_RST_P0                                                                      \
-  {9u, 4u, 5u, 4u, 5u, 12u, 16u, 5u, 6u, 3u, 4u, 14u, 2u, 2u, 2u, 3u, 9u, 87u, 54u, 3u, 5u, \
+#define PHC_TBL_RST_P0 \
+  {7u, 2u, 3u, 3u, 3u, 6u, 7u, 1u, 3u, 1u, 1u, 5u, 2u, 2u, 1u, 2u, 8u, 87u, 54u, 3u, 5u, \
    4u, 90u, 4u, 4u, 1300u, 82u, 16u}
-#define PHC_TBL_RST_P1                                                                     \
-  {7u, 3u, 3u, 3u, 3u, 7u, 10u, 3u, 4u, 2u, 2u, 8u, 2u, 2u, 1u, 2u, 8u, 52u, 32u, 2u, 3u, \
+#define PHC_TBL_RST_P1 \
+  {6u, 2u, 2u, 2u, 2u, 4u, 4u, 1u, 2u, 1u, 1u, 3u, 2u, 2u, 1u, 1u, 7u, 52u, 32u, 2u, 3u, \
    2u, 54u, 2u, 2u, 780u, 49u, 8u}
-#define PHC_TBL_RST_P2                                                                     \
-  {6u, 2u, 2u, 2u, 2u, 4u, 5u, 2u, 2u, 1u, 1u, 4u, 2u, 2u, 1u, 1u, 8u, 26u, 16u, 1u, 2u, \
-   1u, 27u, 1u, 1u, 390u, 25u, 2u}
+#define PHC_TBL_RST_P2 \
+  {5u, 2u, 2u, 2u, 1u, 2u, 2u, 1u, 1u, 1u, 1u, 2u, 2u, 2u, 1u, 1u, 6u, 26u, 16u, 1u, 2u, \
+   1u, 27u, 1u, 1u, 390u, 25u, 4u}
 
 #endif

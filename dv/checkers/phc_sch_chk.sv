@@ -182,7 +182,8 @@ module phc_sch_chk #(
   a_write_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) wq_col_valid |-> !wr_wait_q[wq_col_slot]);
 
-  // a read past the age cap is served within one batch
+  // a read past the age cap is served within a bounded number of cycles in which neither the
+  // power unit holds the scheduler nor refresh claims a bank
   logic [15:0] over_cycles_q;
   logic [ 5:0] head_slot_q;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -192,6 +193,7 @@ module phc_sch_chk #(
     end else begin
       head_slot_q <= rq_head_slot;
       if (!rq_over || rq_head_slot != head_slot_q || rq_count == 7'd0) over_cycles_q <= '0;
+      else if (phc_fpu_sch_hold || phc_ref_claim != 16'd0) over_cycles_q <= over_cycles_q;
       else if (over_cycles_q != 16'hffff) over_cycles_q <= over_cycles_q + 1'b1;
     end
   end

@@ -51,6 +51,8 @@ module phc_dev_model #(
   int postpone = 8;
   int refresh_mode = REF_PER_BANK;
   int postpone_next = 8;
+  int pull_in = 8;
+  int pull_in_next = 8;
   int refresh_mode_next = REF_PER_BANK;
 
   // device state
@@ -194,14 +196,19 @@ module phc_dev_model #(
   endfunction
 
   // refresh configuration, taken at the next configuration load like the design's
-  task automatic set_refresh_cfg(input int postpone_bound, input int mode);
+  task automatic set_refresh_cfg(input int postpone_bound, input int mode, input int pull_in = 8);
     postpone_next = postpone_bound;
     refresh_mode_next = mode;
+    pull_in_next = pull_in;
   endtask
 
   // refresh requirement
   // The check, per bank, at every edge and so at every REF and at check_final:
-  //   demand <= (P + 1) * 3,900 ns + hot_factor * forced_close + rises * (tick / 2 + 40 ns)
+  //   demand <= allowance + hot_factor * forced_close + rises * (tick / 2 + 40 ns)
+  // The debt runs from minus the pull-in bound to P, so a refresh pulled in early can be followed
+  // by P postponed ones. The allowance is (P + pull-in + 1) * 3,900 ns in all-bank mode. In
+  // per-bank mode a bank can be first in one round of 16 and last in the next, so the allowance is
+  // (P + pull-in + 32) * 3,900 / 16 ns.
   // demand is the time since the bank's last REFab or REFpb (or since device reset release or
   // SRX), each clock period counted twice while temp_hot is high, so a bank that was cool for
   // half its allowance may stay hot for a quarter of it. hot_factor is 2 if temp_hot was high
@@ -214,8 +221,12 @@ module phc_dev_model #(
   // the count, and refresh mode off disables it.
   function automatic longint gap_limit_ps(int b);
     longint tick_ps;
+    longint allowance_ps;
     tick_ps = refresh_interval_ps(refresh_mode == REF_PER_BANK, 1'b0);
-    return longint'(postpone) * REFI_PS + REFI_PS + (hot_seen[b] ? 2 : 1) * forced_close_max_ps +
+    if (refresh_mode == REF_PER_BANK)
+      allowance_ps = longint'(postpone + pull_in + 32) * REFI_PS / 16;
+    else allowance_ps = longint'(postpone + pull_in + 1) * REFI_PS;
+    return allowance_ps + (hot_seen[b] ? 2 : 1) * forced_close_max_ps +
         longint'(hot_rises[b]) * (tick_ps / 2 + HOT_SYNC_PS);
   endfunction
 
@@ -283,6 +294,7 @@ module phc_dev_model #(
   function automatic void load_configuration();
     tbl = table_store[point];
     postpone = postpone_next;
+    pull_in = pull_in_next;
     refresh_mode = refresh_mode_next;
     for (int b = 0; b < NUM_BANKS; b++) restart_window(b);
   endfunction
@@ -493,10 +505,11 @@ module phc_dev_model #(
         need("tRC", command, b, t_act[b], tbl.rc, "ACT");
         need("tRFCpb", command, b, t_refpb[b], tbl.rfc_pb, "REFpb");
         need("tRFCab", command, b, t_refab, tbl.rfc_ab, "REFab");
-        for (int h = 0; h < 4; h++) begin
-          if (h == g)
-            need("tRRD_L", command, b, t_act_bg[h], tbl.rrd_l, "ACT in the same bank group");
-          else need("tRRD_S", command, b, t_act_bg[h], tbl.rrd_s, "ACT in bank group", h);
+        // the activate spacing binds other banks only, the same bank is bound by tRC
+        for (int c = 0; c < NUM_BANKS; c++) begin
+          if (c != b && c / 4 == g)
+            need("tRRD_L", command, b, t_act[c], tbl.rrd_l, "ACT of bank", c);
+          else if (c != b) need("tRRD_S", command, b, t_act[c], tbl.rrd_s, "ACT of bank", c);
         end
         for (int c = 0; c < NUM_BANKS; c++)
         if (c != b) need("tRREFD", command, b, t_refpb[c], tbl.rrefd, "REFpb of bank", c);
@@ -682,6 +695,7 @@ module phc_dev_model #(
         clear_device();
         table_store_reset();
         postpone_next = 8;
+        pull_in_next = 8;
         refresh_mode_next = REF_PER_BANK;
       end
       if (row_valid === 1'b1)

@@ -1,6 +1,997 @@
+  // phy command log
+  typedef struct {
+    longint cycle;
+    int pc;
+    int kind;
+    int bank;
+  } sched_event_t;
+
+  typedef struct {
+    longint cycle;
+    int debt0;
+    int debt1;
+  } sched_debt_t;
+
+  localparam int SCHED_COL = 16;
+  localparam longint SCHED_NONE = -1;
+
+  bit sched_log_on;
+  sched_event_t sched_log[$];
+  longint sched_last_refpb[2][16];
+  longint sched_last_wr[2][16];
+  int sched_wtr_cases;
+  int sched_refpb_seen[2];
+
+  bit sched_poll_stop;
+  bit sched_polling;
+  sched_debt_t sched_debts[$];
+
+  bit sched_stream_stop;
+  int sched_streams;
+
+  initial begin
+    foreach (sched_last_refpb[pc, b]) begin
+      sched_last_refpb[pc][b] = SCHED_NONE;
+      sched_last_wr[pc][b] = SCHED_NONE;
+    end
+  end
+
+  always @(posedge clk) sched_watch();
+
+  function automatic void sched_watch();
+    phc_dev_pkg::phc_timing_t t = phc_dev_pkg::table_store[int'(point)];
+    int turnaround_cycles = t.wl + 2 + t.wtr_l + 40;
+    longint turnaround = 64'(turnaround_cycles);
+    longint recovery = 64'(t.rfc_pb + 60);
+    if (dev_reset_n !== 1'b1) return;
+    for (int pc = 0; pc < 2; pc++) begin
+      int row_bank = int'({row_bg[pc*2+:2], row_ba[pc*2+:2]});
+      int col_bank = int'({col_bg[pc*2+:2], col_ba[pc*2+:2]});
+      if (row_valid[pc] === 1'b1) begin
+        if (row_type[pc*4+:4] == PHC_ROW_REFPB) begin
+          sched_last_refpb[pc][row_bank] = cycle_count;
+          sched_refpb_seen[pc]++;
+        end
+        if (sched_log_on)
+          sched_log.push_back('{cycle_count, pc, int'(row_type[pc*4+:4]), row_bank});
+      end
+      if (col_valid[pc] === 1'b1) begin
+        logic [1:0] kind = col_type[pc*2+:2];
+        if (kind == PHC_COL_WR || kind == PHC_COL_WRA) sched_last_wr[pc][col_bank] = cycle_count;
+
+        // write to read turnaround shortly after a REFpb of the same bank
+        if ((kind == PHC_COL_RD || kind == PHC_COL_RDA) && sched_last_wr[pc][col_bank] != SCHED_NONE
+            && sched_last_refpb[pc][col_bank] != SCHED_NONE
+            && sched_last_wr[pc][col_bank] > sched_last_refpb[pc][col_bank]
+            && cycle_count - sched_last_wr[pc][col_bank] <= turnaround
+            && sched_last_wr[pc][col_bank] - sched_last_refpb[pc][col_bank] <= recovery) begin
+          sched_wtr_cases++;
+          sched_last_wr[pc][col_bank] = SCHED_NONE;
+        end
+        if (sched_log_on) sched_log.push_back('{cycle_count, pc, SCHED_COL + int'(kind), col_bank});
+      end
+    end
+  endfunction
+
+  function automatic phc_dev_pkg::phc_timing_t sched_table();
+    return phc_dev_pkg::table_store[int'(point)];
+  endfunction
+
+  function automatic int sched_closing(phc_dev_pkg::phc_timing_t t);
+    int longest = t.ras;
+    if (t.rtp > longest) longest = t.rtp;
+    if (t.wl + 2 + t.wr > longest) longest = t.wl + 2 + t.wr;
+    return longest;
+  endfunction
+
+  // longest claim of one refresh, from the claim to the end of the REF
+  function automatic int sched_claim_cycles(phc_dev_pkg::phc_timing_t t, bit all_bank);
+    return t.refwait + sched_closing(t) + t.rp + (all_bank ? t.rfc_ab : t.rfc_pb);
+  endfunction
+
+  function automatic int sched_bank(int bg, int ba);
+    return bg * 4 + ba;
+  endfunction
+
+  // configuration
+  task automatic sched_load(int mode, int order, int postpone, int pull_in, int cont_enable,
+                            int cont_on, int cont_off);
+    set_refresh(mode, order, postpone, pull_in, cont_enable, cont_on, cont_off);
+    load_refresh(mode, postpone);
+  endtask
+
+  task automatic sched_batching(int high, int low, int min_batch, int cap);
+    apb_write(PHC_R_SCH_WM, 32'(high) | 32'(low) << 8 | 32'(min_batch) << 16);
+    apb_write(PHC_R_SCH_AGE, 32'(cap));
+    switch_point(int'(point));
+  endtask
+
+  task automatic sched_counters(output bit [31:0] count[2][5]);
+    for (int pc = 0; pc < 2; pc++)
+      for (int i = 0; i < 5; i++)
+        apb_read(12'(32'(PHC_R_CNT_BASE) + 32'(PHC_R_CNT_STRIDE) * 32'(pc) + 32'(4 * i)),
+                 count[pc][i]);
+  endtask
+
+  function automatic int sched_dev_count(int pc, logic [3:0] kind);
+    return (pc == 0) ? int'(u_dev0.row_count[kind]) : int'(u_dev1.row_count[kind]);
+  endfunction
+
+  // debt polling
+  task automatic sched_poll(int gap);
+    bit [31:0] value;
+    sched_polling = 1'b1;
+    while (!sched_poll_stop) begin
+      apb_read(PHC_R_DEBT, value);
+      sched_debts.push_back('{cycle_count, int'($signed(value[4:0])), int'($signed(value[12:8]))});
+      repeat (gap) @(posedge clk);
+    end
+    sched_polling = 1'b0;
+  endtask
+
+  task automatic sched_poll_start(int gap);
+    sched_poll_stop = 1'b0;
+    sched_debts.delete();
+    fork
+      sched_poll(gap);
+    join_none
+    @(posedge clk);
+  endtask
+
+  task automatic sched_poll_end();
+    sched_poll_stop = 1'b1;
+    while (sched_polling) @(posedge clk);
+  endtask
+
+  function automatic int sched_debt(sched_debt_t sample, int pc);
+    return (pc == 0) ? sample.debt0 : sample.debt1;
+  endfunction
+
+  function automatic void sched_debt_bounds(string label, int postpone, int pull_in);
+    int low [2] = '{99, 99};
+    int high[2] = '{-99, -99};
+    foreach (sched_debts[i]) begin
+      for (int pc = 0; pc < 2; pc++) begin
+        int debt = sched_debt(sched_debts[i], pc);
+        if (debt < low[pc]) low[pc] = debt;
+        if (debt > high[pc]) high[pc] = debt;
+      end
+    end
+    $display("%s: %0d DEBT samples, PC0 %0d..%0d, PC1 %0d..%0d, bound %0d..%0d", label,
+             sched_debts.size(), low[0], high[0], low[1], high[1], -pull_in, postpone);
+    check(sched_debts.size() > 10, $sformatf("%s: only %0d DEBT samples", label, sched_debts.size()
+          ));
+    for (int pc = 0; pc < 2; pc++)
+    check(low[pc] >= -pull_in && high[pc] <= postpone, $sformatf(
+          "%s: PC%0d debt seen %0d..%0d, outside %0d..%0d",
+          label,
+          pc,
+          low[pc],
+          high[pc],
+          -pull_in,
+          postpone
+          ));
+  endfunction
+
+  // the last sample before a cycle at which the debt of pc rose to level
+  function automatic longint sched_debt_rise(int pc, int level, longint limit);
+    longint found = SCHED_NONE;
+    for (int i = 1; i < sched_debts.size(); i++) begin
+      if (sched_debts[i].cycle >= limit) break;
+      if (sched_debt(sched_debts[i], pc) >= level && sched_debt(sched_debts[i-1], pc) < level)
+        found = sched_debts[i].cycle;
+    end
+    return found;
+  endfunction
+
+  // stream of single units to one row
+  task automatic sched_stream(bit write, bit [7:0] id, int pc, int bg, int ba, int row, int depth,
+                              int gap);
+    phc_axi_burst live[$];
+    int col = 0;
+    sched_streams++;
+    while (!sched_stream_stop) begin
+      while (live.size() != 0 && live[0].done) void'(live.pop_front());
+      if (live.size() < depth) begin
+        phc_axi_burst burst = unit_burst(write, id, mode0_addr(pc, bg, ba, row, col));
+        col = (col + 1) % 16;
+        if (write) master.queue_write(burst);
+        else master.queue_read(burst);
+        live.push_back(burst);
+      end
+      repeat (gap + 1) @(posedge clk);
+    end
+    sched_streams--;
+  endtask
+
+  task automatic sched_stream_start(bit write, bit [7:0] id, int pc, int bg, int ba, int row,
+                                    int depth, int gap);
+    sched_stream_stop = 1'b0;
+    fork
+      sched_stream(write, id, pc, bg, ba, row, depth, gap);
+    join_none
+    @(posedge clk);
+  endtask
+
+  task automatic sched_stream_end();
+    sched_stream_stop = 1'b1;
+    while (sched_streams != 0) @(posedge clk);
+  endtask
+
+  task automatic sched_traffic(int cycles, int max_pending, int gap_max);
+    start_generator(max_pending, gap_max);
+    repeat (cycles) @(posedge clk);
+    stop_generator();
+    wait_idle();
+  endtask
+
+  // time from AR handshake to the last R beat
+  task automatic sched_read_wait(phc_axi_burst burst, int bound, string label, ref int worst);
+    int waited;
+    await(burst);
+    waited = int'(cycle_count - burst.hs_time);
+    if (waited > worst) worst = waited;
+    check(waited <= bound && !burst.bad, $sformatf(
+          "%s: %s took %0d cycles from AR, bound %0d%s",
+          label,
+          burst.describe(),
+          waited,
+          bound,
+          burst.bad ? ", bad data" : ""
+          ));
+  endtask
+
+  // forced close of one bank held by a row-hit stream
+  // A close (PRE of the bank, or PREA) must come no earlier than REFWAIT after the debt rose
+  // to the claim level and within REFWAIT + close + tRP of it, then the REF after tRP, with no
+  // ACT between, and the stream must reach the bank again after tRFC.
+  function automatic void sched_hold_check(string label, int pc, int bank, bit all_bank,
+                                           int claim_level, int poll_gap, int min_episodes,
+                                           phc_dev_pkg::phc_timing_t t);
+    int episodes = 0;
+    int closes = 0;
+    longint close_at = SCHED_NONE;
+    longint ref_at = SCHED_NONE;
+    longint rise_at = SCHED_NONE;
+    int hits_in_claim = 0;
+    longint rfc = 64'(all_bank ? t.rfc_ab : t.rfc_pb);
+    longint reach = rfc + 64'(t.rcd_rd + 24);
+    longint ref_min = 64'(t.rp);
+    longint ref_max = 64'(t.rp + 4);
+    int late_max_cycles = t.refwait + sched_closing(t) + t.rp + 8;
+    int late_min_cycles = t.refwait - poll_gap - 6;
+    longint late_max = 64'(late_max_cycles);
+    longint late_min = 64'(late_min_cycles);
+    foreach (sched_log[i]) begin
+      sched_event_t e = sched_log[i];
+      bit on_bank = (e.bank == bank);
+      bit is_close = all_bank ? (e.kind == int'(PHC_ROW_PREA)) : (e.kind == int'(PHC_ROW_PRE) && on_bank);
+      bit is_ref = all_bank ? (e.kind == int'(PHC_ROW_REFAB)) : (e.kind == int'(PHC_ROW_REFPB) && on_bank);
+      if (e.pc != pc) continue;
+      if (e.kind >= SCHED_COL && on_bank) begin
+        check(close_at == SCHED_NONE, $sformatf(
+              "%s: column command to bank %0d at %0d after the close at %0d",
+              label,
+              bank,
+              e.cycle,
+              close_at
+              ));
+        if (ref_at != SCHED_NONE) begin
+          check(e.cycle - ref_at <= reach, $sformatf(
+                "%s: stream reached bank %0d %0d cycles after the REF at %0d, tRFC %0d",
+                label,
+                bank,
+                e.cycle - ref_at,
+                ref_at,
+                rfc
+                ));
+          ref_at = SCHED_NONE;
+        end
+      end
+      if (is_close) begin
+        closes++;
+        check(close_at == SCHED_NONE, $sformatf(
+              "%s: second close at %0d before a REF", label, e.cycle));
+        close_at = e.cycle;
+        rise_at = sched_debt_rise(pc, claim_level, e.cycle);
+        hits_in_claim = 0;
+        for (int j = i - 1; j >= 0 && sched_log[j].cycle > rise_at; j--)
+        if (sched_log[j].pc == pc && sched_log[j].kind >= SCHED_COL && sched_log[j].bank == bank)
+          hits_in_claim++;
+        $display("%s: close at %0d, %0d cycles after the debt rise, %0d hits to the bank between",
+                 label, e.cycle, e.cycle - rise_at, hits_in_claim);
+        if (rise_at == SCHED_NONE)
+          fail($sformatf("%s: close at %0d with no debt rise before it", label, e.cycle));
+        else
+          check(e.cycle - rise_at >= late_min && e.cycle - rise_at <= late_max && hits_in_claim > 0,
+                $sformatf(
+                "%s: close at %0d is %0d cycles after the debt rise at %0d (%0d hits between), expected %0d..%0d",
+                label,
+                e.cycle,
+                e.cycle - rise_at,
+                rise_at,
+                hits_in_claim,
+                late_min,
+                late_max
+                ));
+      end
+      if (e.kind == int'(PHC_ROW_ACT) && (all_bank || on_bank) && close_at != SCHED_NONE)
+        fail($sformatf(
+             "%s: ACT to bank %0d at %0d between the close at %0d and the REF",
+             label,
+             e.bank,
+             e.cycle,
+             close_at
+             ));
+      if (is_ref && close_at != SCHED_NONE) begin
+        check(e.cycle - close_at >= ref_min && e.cycle - close_at <= ref_max, $sformatf(
+              "%s: REF at %0d is %0d cycles after the close, tRP %0d",
+              label,
+              e.cycle,
+              e.cycle - close_at,
+              t.rp
+              ));
+        episodes++;
+        close_at = SCHED_NONE;
+        ref_at   = e.cycle;
+      end
+    end
+    $display("%s: %0d forced closes of bank %0d, each followed by its REF", label, episodes, bank);
+    check(episodes >= min_episodes, $sformatf(
+          "%s: %0d forced closes followed by a REF, expected at least %0d",
+          label,
+          episodes,
+          min_episodes
+          ));
+  endfunction
+
+  task automatic sched_rowhit_phase(string label, bit all_bank, int postpone, int pull_in,
+                                    int refwait, int cycles, bit timing);
+    bit [31:0] first[2][5];
+    bit [31:0] last[2][5];
+    int closes[2] = '{0, 0};
+    int bank = sched_bank(1, 1);
+    int row = $urandom_range(32767);
+    int mode = all_bank ? int'(PHC_REF_ALL_BANK) : int'(PHC_REF_PER_BANK);
+    phc_dev_pkg::phc_timing_t t;
+
+    table_write(int'(point), PHC_TF_REFWAIT, refwait);
+    sched_load(mode, 0, postpone, pull_in, 0, 1, 0);
+    t = sched_table();
+
+    sched_counters(first);
+    sched_log.delete();
+    sched_log_on = 1'b1;
+    sched_poll_start(2);
+    sched_stream_start(1'b0, 8'd3, 0, 1, 1, row, 24, 0);
+    repeat (cycles) @(posedge clk);
+    sched_stream_end();
+    wait_idle();
+    repeat (100) @(posedge clk);
+    sched_poll_end();
+    sched_log_on = 1'b0;
+    sched_counters(last);
+
+    sched_debt_bounds(label, postpone, pull_in);
+    if (timing)
+      sched_hold_check(label, 0, bank, all_bank, 1, 6,
+                       cycles / (all_bank ? t.refi_ab : 16 * t.refi_pb) - 1, t);
+
+    // every close in the log came from the refresh engine, the other banks being idle
+    foreach (sched_log[i])
+      if (sched_log[i].kind == int'(PHC_ROW_PRE) || sched_log[i].kind == int'(PHC_ROW_PREA))
+        closes[sched_log[i].pc]++;
+    for (int pc = 0; pc < 2; pc++)
+      check(last[pc][2] - first[pc][2] == 32'(closes[pc]), $sformatf(
+            "%s: PC%0d FORCE counter moved by %0d, %0d refresh closes on the bus",
+            label,
+            pc,
+            last[pc][2] - first[pc][2],
+            closes[pc]
+            ));
+  endtask
+
+  // tests
+  task automatic test_ref_rowhit_hold();
+    backpressure(0, 100);
+    sched_rowhit_phase("rowhit_hold per-bank", 1'b0, 1, 0, 24, 6000, 1'b1);
+    sched_rowhit_phase("rowhit_hold all-bank", 1'b1, 1, 0, 120, 6500, 1'b1);
+    sched_rowhit_phase("rowhit_hold per-bank P4", 1'b0, 4, 2, 16, 5000, 1'b0);
+    sched_rowhit_phase("rowhit_hold all-bank P4", 1'b1, 4, 2, 16, 6500, 1'b0);
+  endtask
+
+  // REF count of a window against the interval in force, hot or cool
+  function automatic void sched_rate_check(string label, int done, longint cycles, int period,
+                                           int postpone, int pull_in);
+    int ticks = int'(cycles / longint'(period));
+    int slack = postpone + pull_in + 2;
+    check(done >= ticks - slack && done <= ticks + slack, $sformatf(
+          "%s: %0d REF in %0d cycles, period %0d, expected %0d +- %0d",
+          label,
+          done,
+          cycles,
+          period,
+          ticks,
+          slack
+          ));
+  endfunction
+
+  task automatic sched_temp_phase(string label, bit all_bank, int windows);
+    int mode = all_bank ? int'(PHC_REF_ALL_BANK) : int'(PHC_REF_PER_BANK);
+    logic [3:0] kind = all_bank ? PHC_ROW_REFAB : PHC_ROW_REFPB;
+    phc_dev_pkg::phc_timing_t t;
+    int refi;
+    bit [31:0] status;
+    sched_load(mode, 1, 2, 2, 1, 2, 0);
+    t = sched_table();
+    refi = all_bank ? t.refi_ab : t.refi_pb;
+    start_generator(8, 4);
+    for (int w = 0; w < windows; w++) begin
+      int base[2];
+      longint start;
+      int hot_cycles = $urandom_range(40, 24) * ((refi - 1) >> 1) + $urandom_range(refi);
+      int cool_cycles = $urandom_range(24, 12) * (refi - 1) + $urandom_range(refi);
+
+      // rise at a random point of the interval
+      repeat ($urandom_range(refi, 1)) @(posedge clk);
+      #($urandom_range(2500));
+      temp_hot = 1'b1;
+      repeat (4) @(posedge clk);
+      for (int pc = 0; pc < 2; pc++) base[pc] = sched_dev_count(pc, kind);
+      start = cycle_count;
+      repeat (hot_cycles) @(posedge clk);
+      for (int pc = 0; pc < 2; pc++)
+      sched_rate_check($sformatf("%s hot window %0d PC%0d", label, w, pc), sched_dev_count(pc, kind
+                       ) - base[pc], cycle_count - start, (refi - 1) >> 1, 2, 2);
+      apb_read(PHC_R_STATUS, status);
+      check(status[6], $sformatf("%s: STATUS %h with the flag high", label, status));
+
+      #($urandom_range(2500));
+      temp_hot = 1'b0;
+      repeat (4) @(posedge clk);
+      for (int pc = 0; pc < 2; pc++) base[pc] = sched_dev_count(pc, kind);
+      start = cycle_count;
+      repeat (cool_cycles) @(posedge clk);
+      for (int pc = 0; pc < 2; pc++)
+      sched_rate_check($sformatf("%s cool window %0d PC%0d", label, w, pc), sched_dev_count(pc, kind
+                       ) - base[pc], cycle_count - start, refi - 1, 2, 2);
+      apb_read(PHC_R_STATUS, status);
+      check(!status[6], $sformatf("%s: STATUS %h with the flag low", label, status));
+    end
+    stop_generator();
+    wait_idle();
+  endtask
+
+  task automatic test_ref_temp_mid_window();
+    traffic.random_windows(4, 32'h1_0000);
+    backpressure(10, 90);
+    sched_temp_phase("temp_mid_window per-bank", 1'b0, 3);
+
+    // all-bank at point 2, whose shorter interval gives more ticks per window
+    switch_point(2);
+    sched_temp_phase("temp_mid_window all-bank", 1'b1, 3);
+  endtask
+
+  task automatic test_wtr_after_refresh();
+    int iterations = 0;
+    backpressure(0, 100);
+    while (iterations < 160) begin
+      int seen[2] = sched_refpb_seen;
+      int pc = $urandom_range(1);
+      int bank;
+      int row = $urandom_range(32767);
+      int col = $urandom_range(15);
+      phc_axi_burst write;
+      phc_axi_burst neighbour;
+      phc_axi_burst readback;
+      int waited = 0;
+      while (sched_refpb_seen[pc] == seen[pc] && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(waited < 2000, $sformatf("wtr_after_refresh: no REFpb on PC%0d for 2000 cycles", pc));
+
+      // the bank of the newest REFpb
+      bank = 0;
+      for (int b = 1; b < 16; b++)
+      if (sched_last_refpb[pc][b] > sched_last_refpb[pc][bank]) bank = b;
+      write =
+          unit_burst(1'b1, 8'($urandom_range(15)), mode0_addr(pc, bank / 4, bank % 4, row, col));
+      neighbour = unit_burst(1'b0, 8'(16 + $urandom_range(15)),
+                             mode0_addr(pc, bank / 4, bank % 4, row, (col + 1) % 16));
+      master.queue_write(write);
+      master.queue_read(neighbour);
+      await(write);
+      readback = unit_burst(1'b0, 8'(32 + $urandom_range(15)), write.addr);
+      master.queue_read(readback);
+      await(readback);
+      await(neighbour);
+      check(!readback.bad, "wtr_after_refresh: read-back after B returned other data");
+      iterations++;
+    end
+    wait_idle();
+    $display("wtr_after_refresh: %0d write-to-read turnarounds into a bank just refreshed",
+             sched_wtr_cases);
+    check(sched_wtr_cases >= 20, $sformatf(
+          "wtr_after_refresh: only %0d write-to-read turnarounds after a REFpb", sched_wtr_cases));
+  endtask
+
+  // The read-back is linked to its write. The oldest read linked to a queued write ends the read
+  // batch at once, whatever the minimum batch and watermarks, so the read waits only for that
+  // write and its own access, plus one refresh claim. The age cap is set to its largest value
+  // so that it cannot hide a stuck batch.
+  task automatic test_write_b_readback_minbatch();
+    int settings[3][3] = '{'{24, 4, 8}, '{8, 1, 1}, '{32, 31, 63}};
+    backpressure(0, 100);
+    foreach (settings[s]) begin
+      phc_dev_pkg::phc_timing_t t;
+      int bound;
+      int worst = 0;
+      string label = $sformatf(
+          "write_b_readback_minbatch high %0d low %0d min %0d",
+          settings[s][0],
+          settings[s][1],
+          settings[s][2]
+      );
+      sched_batching(settings[s][0], settings[s][1], settings[s][2], 4095);
+      t = sched_table();
+      bound = sched_claim_cycles(t, 1'b0) + 3 * (t.wl + 2 + t.wr + t.rp + t.rcd_wr) + t.wl + 2 +
+          t.wtr_l + t.rp + t.rcd_rd + t.rl + 2 + 40;
+      for (int i = 0; i < 40; i++) begin
+        int pc = $urandom_range(1);
+        int bg = $urandom_range(3);
+        int ba = $urandom_range(3);
+        int row = $urandom_range(32767);
+        phc_axi_burst write = unit_burst(
+            1'b1, 8'($urandom_range(7)), mode0_addr(pc, bg, ba, row, $urandom_range(15))
+        );
+        phc_axi_burst read;
+
+        // a few writes below the low watermark elsewhere
+        if (i % 4 == 1)
+          for (int k = 0; k < 2; k++)
+          master.queue_write(
+              unit_burst(
+              1'b1, 8'(8 + k), mode0_addr(pc, bg, ba ^ 1, $urandom_range(32767), $urandom_range(15))
+              ));
+        master.queue_write(write);
+        await(write);
+        read = unit_burst(1'b0, 8'(16 + $urandom_range(7)), write.addr);
+        master.queue_read(read);
+        sched_read_wait(read, bound, label, worst);
+        repeat ($urandom_range(40)) @(posedge clk);
+      end
+      wait_idle();
+      $display("%s: longest read-back %0d cycles, bound %0d", label, worst, bound);
+    end
+  endtask
+
+  // Read bound under a write flood. The read passes the age cap CAP cycles after it is queued
+  // and switches the batch back to reads once the write batch has made its minimum of MIN
+  // column commands, each at most a row miss (WL + 2 + tWR + tRP + tRCDWR). Its own access then
+  // waits for older hits to its bank (at most one write queue of 32 at tCCD_L), the write to
+  // read turnaround, tRP, tRCDRD and RL, and at most one refresh claim. 40 cycles cover the
+  // front end and the return path.
+  function automatic int sched_flood_bound(phc_dev_pkg::phc_timing_t t, int cap, int min_batch);
+    return cap + min_batch * (t.wl + 2 + t.wr + t.rp + t.rcd_wr) + 32 * t.ccd_l + t.wl + 2 +
+        t.wtr_l + t.wl + 2 + t.wr + t.rp + t.rcd_rd + t.rl + 2 + sched_claim_cycles(t, 1'b0) + 40;
+  endfunction
+
+  task automatic sched_flood_writes(int depth);
+    phc_axi_burst live[$];
+    sched_streams++;
+    while (!sched_stream_stop) begin
+      while (live.size() != 0 && live[0].done) void'(live.pop_front());
+      if (live.size() < depth) begin
+        phc_axi_burst burst = new;
+        burst.init(1'b1, 8'($urandom_range(7)), traffic.pick_address() & ~32'hff, 4, 3'd6,
+                   BURST_INCR);
+        master.queue_write(burst);
+        live.push_back(burst);
+      end else @(posedge clk);
+    end
+    sched_streams--;
+  endtask
+
+  task automatic test_write_flood_read();
+    int settings[3][2] = '{'{96, 8}, '{32, 1}, '{300, 16}};
+    traffic.random_windows(2, 32'h1_0000);
+    backpressure(0, 100);
+    foreach (settings[s]) begin
+      int bound;
+      int worst = 0;
+      string label = $sformatf("write_flood_read cap %0d min %0d", settings[s][0], settings[s][1]);
+      sched_batching(24, 8, settings[s][1], settings[s][0]);
+      bound = sched_flood_bound(sched_table(), settings[s][0], settings[s][1]);
+      sched_stream_stop = 1'b0;
+      fork
+        sched_flood_writes(12);
+      join_none
+      repeat (500) @(posedge clk);
+      for (int i = 0; i < 30; i++) begin
+        phc_axi_burst read = unit_burst(1'b0, 8'h80, traffic.pick_address());
+        master.queue_read(read);
+        sched_read_wait(read, bound, label, worst);
+        repeat ($urandom_range(300, 50)) @(posedge clk);
+      end
+      sched_stream_end();
+      wait_idle();
+      $display("%s: longest read %0d cycles, bound %0d", label, worst, bound);
+    end
+  endtask
+
+  // A promoted miss waits for the hits queued before it (the stream depth at tCCD_L), the close
+  // after the last of them, tRP, tRCDRD and RL, plus one refresh claim and 40 cycles of front
+  // end and return path.
+  task automatic test_promoted_miss();
+    int worst = 0;
+    int depth = 16;
+    phc_dev_pkg::phc_timing_t t = sched_table();
+    int cap = int'(PHC_CFG_RST_AGE_CAP);
+    int bound = cap + depth * t.ccd_l + sched_closing(
+        t
+    ) + t.rp + t.rcd_rd + t.rl + 2 + sched_claim_cycles(
+        t, 1'b0
+    ) + 40;
+    backpressure(0, 100);
+    for (int i = 0; i < 16; i++) begin
+      int pc = $urandom_range(1);
+      int bg = $urandom_range(3);
+      int ba = $urandom_range(3);
+      int hit_row = $urandom_range(32767);
+      phc_axi_burst miss;
+      sched_stream_start(1'b0, 8'd5, pc, bg, ba, hit_row, depth, 0);
+      repeat ($urandom_range(300, 100)) @(posedge clk);
+      miss = unit_burst(
+          1'b0,
+          8'd9,
+          mode0_addr(
+              pc, bg, ba, hit_row ^ (1 + $urandom_range(100)), $urandom_range(15))
+      );
+      master.queue_read(miss);
+      sched_read_wait(miss, bound, "promoted_miss", worst);
+      repeat ($urandom_range(200, 50)) @(posedge clk);
+      sched_stream_end();
+      wait_idle();
+    end
+    $display("promoted_miss: longest miss %0d cycles, bound %0d", worst, bound);
+  endtask
+
+  // The read passes the age cap, the write batch ends after one column command, and the read's
+  // PRE waits only for writes queued before it (a write queue of 32 at tCCD_L) and their
+  // recovery. Then tRP, tRCDRD, RL, one refresh claim and 40 cycles of front end and return path.
+  task automatic test_promoted_read_write_stream();
+    int worst = 0;
+    int cap = int'(PHC_CFG_RST_AGE_CAP);
+    phc_dev_pkg::phc_timing_t t;
+    int bound;
+    backpressure(0, 100);
+    sched_batching(24, 1, 1, cap);
+    t = sched_table();
+    bound = cap + (t.wl + 2 + t.wr + t.rp + t.rcd_wr) + 32 * t.ccd_l + t.wl + 2 + t.wr + t.rp +
+        t.rcd_rd + t.rl + 2 + sched_claim_cycles(t, 1'b0) + 40;
+    for (int i = 0; i < 12; i++) begin
+      int pc = $urandom_range(1);
+      int bg = $urandom_range(3);
+      int ba = $urandom_range(3);
+      int row = $urandom_range(32766);
+      phc_axi_burst read;
+      phc_axi_burst check_reads[$];
+      sched_stream_start(1'b1, 8'(i % 4), pc, bg, ba, row, 12, $urandom_range(3));
+      repeat ($urandom_range(200, 50)) @(posedge clk);
+      read = unit_burst(1'b0, 8'd20, mode0_addr(pc, bg, ba, row + 1, $urandom_range(15)));
+      master.queue_read(read);
+      sched_read_wait(read, bound, "promoted_read_write_stream", worst);
+      repeat ($urandom_range(100, 20)) @(posedge clk);
+      sched_stream_end();
+      wait_idle();
+
+      // the stream's data is in place
+      for (int col = 0; col < 16; col++)
+      master.queue_read(unit_burst(1'b0, 8'd21, mode0_addr(pc, bg, ba, row, col)));
+      wait_idle();
+    end
+    $display("promoted_read_write_stream: longest read %0d cycles, bound %0d", worst, bound);
+  endtask
+
+  // The lone write passes the age cap, and the read batch then ends after its minimum of MIN
+  // column commands, each at most a row miss (RL + 2 turnaround plus tRP and tRCDRD bounded by
+  // the closing time). The linked read follows its write. One refresh claim and 40 cycles of
+  // front end and return path are added.
+  task automatic test_write_starve_turnaround();
+    int worst = 0;
+    phc_dev_pkg::phc_timing_t t = sched_table();
+    int cap = int'(PHC_CFG_RST_AGE_CAP);
+    int min_batch = int'(PHC_CFG_RST_MIN_BATCH);
+    int bound = cap + min_batch * (sched_closing(
+        t
+    ) + t.rp + t.rcd_rd) + t.rtw + t.rp + t.rcd_wr + t.wl + 2 + t.wtr_l + t.rcd_rd + t.rl + 2 +
+        32 * t.ccd_l + sched_claim_cycles(
+        t, 1'b0
+    ) + 40;
+    int row = $urandom_range(32767);
+    backpressure(0, 100);
+    for (int pc = 0; pc < 2; pc++)
+      for (int b = 1; b < 4; b++)
+        sched_stream_start(1'b0, 8'(40 + 4 * pc + b), pc, b, 1, row, 8, 0);
+    repeat (300) @(posedge clk);
+    for (int i = 0; i < 16; i++) begin
+      int pc = $urandom_range(1);
+      phc_axi_burst write = unit_burst(
+          1'b1,
+          8'd1,
+          mode0_addr(
+              pc, 0, $urandom_range(3), $urandom_range(32767), $urandom_range(15))
+      );
+      phc_axi_burst read;
+      master.queue_write(write);
+      await(write);
+      read = unit_burst(1'b0, 8'd2, write.addr);
+      master.queue_read(read);
+      sched_read_wait(read, bound, "write_starve_turnaround", worst);
+      repeat ($urandom_range(200, 20)) @(posedge clk);
+    end
+    sched_stream_end();
+    wait_idle();
+    $display("write_starve_turnaround: longest linked read %0d cycles, bound %0d", worst, bound);
+  endtask
+
+  task automatic test_ref_hot_max_wait();
+    int settings[4][2] = '{'{1, 0}, '{1, 1}, '{8, 0}, '{8, 1}};
+    phc_dev_pkg::phc_timing_t t = sched_table();
+
+    // largest REFWAIT the per-bank constraint allows
+    int refwait = ((t.refi_pb - 1) >> 1) - 1 - sched_closing(t) - t.rp - t.rrefd;
+    table_write(int'(point), PHC_TF_REFWAIT, refwait);
+    traffic.random_windows(4, 32'h1_0000);
+    traffic.add_window($urandom & 32'h3fff_f800, 32'h800);
+    backpressure(0, 100);
+    temp_hot = 1'b1;
+    foreach (settings[s]) begin
+      int postpone = settings[s][0];
+      int pull_in = (postpone == 1) ? 0 : 4;
+      string label = $sformatf(
+          "ref_hot_max_wait REFWAIT %0d P %0d order %0d", refwait, postpone, settings[s][1]
+      );
+      if (postpone == 1) sched_load(int'(PHC_REF_PER_BANK), settings[s][1], 1, 0, 1, 1, 0);
+      else sched_load(int'(PHC_REF_PER_BANK), settings[s][1], 8, 4, 1, 6, 1);
+      sched_poll_start(4);
+      start_generator(16, 0);
+      repeat (6000) @(posedge clk);
+      stop_generator();
+      wait_idle();
+      sched_poll_end();
+      sched_debt_bounds(label, postpone, pull_in);
+    end
+  endtask
+
+  // counters of two loads in mode off bracket the window, so both counts are final
+  task automatic sched_off_load();
+    sched_load(int'(PHC_REF_OFF), 1, 8, 4, 0, 6, 1);
+  endtask
+
+  task automatic test_ref_rounding();
+    int settings[2][3] = '{'{1, 0, 1}, '{8, 4, 1}};
+    traffic.random_windows(4, 32'h1_0000);
+    backpressure(10, 90);
+    switch_point(2);
+    foreach (settings[s]) begin
+      bit [31:0] first[2][5];
+      bit [31:0] last[2][5];
+      int dev_first[2];
+      int postpone = settings[s][0];
+      int pull_in = settings[s][1];
+      longint start_ps;
+      longint end_ps;
+      longint start_cycle;
+      phc_dev_pkg::phc_timing_t t;
+      string label = $sformatf("ref_rounding P %0d pull-in %0d", postpone, pull_in);
+
+      sched_off_load();
+      sched_counters(first);
+      for (int pc = 0; pc < 2; pc++) dev_first[pc] = sched_dev_count(pc, PHC_ROW_REFPB);
+      sched_load(int'(PHC_REF_PER_BANK), settings[s][2], postpone, pull_in, 1, 1, 0);
+      t = sched_table();
+      start_ps = $time;
+      start_cycle = cycle_count;
+      sched_traffic(30000, 8, 4);
+      end_ps = $time;
+      sched_off_load();
+      sched_counters(last);
+      for (int pc = 0; pc < 2; pc++) begin
+        int done = int'(last[pc][1] - first[pc][1]);
+        int dev_done = sched_dev_count(pc, PHC_ROW_REFPB) - dev_first[pc];
+        int required = int'((end_ps - start_ps) / phc_dev_pkg::REFI_PB_PS) - postpone - 1;
+        int most = int'((cycle_count - start_cycle) / 64'(t.refi_pb - 1)) + pull_in + 1;
+        $display("%s PC%0d: REFPB counter %0d, device %0d, required by time %0d, at most %0d",
+                 label, pc, done, dev_done, required, most);
+        check(done == dev_done, $sformatf(
+              "%s PC%0d: REFPB counter %0d, device model saw %0d", label, pc, done, dev_done));
+        check(dev_done >= required && dev_done <= most, $sformatf(
+              "%s PC%0d: %0d REFpb in %0d ns with tREFIpb %0d cycles, expected %0d..%0d",
+              label,
+              pc,
+              dev_done,
+              (end_ps - start_ps) / 1000,
+              t.refi_pb,
+              required,
+              most
+              ));
+      end
+    end
+  endtask
+
+  task automatic test_idle_first_trfcpb();
+    traffic.random_windows(4, 32'h1_0000);
+    backpressure(0, 100);
+    table_write(1, PHC_TF_RFCPB, 67);
+    temp_hot = 1'b1;
+    set_refresh(int'(PHC_REF_PER_BANK), 1, 1, 0, 1, 1, 0);
+    dev_refresh_cfg(int'(PHC_REF_PER_BANK), 1);
+    switch_point(1);
+    check(sched_table().rfc_pb == 67, "idle_first_trfcpb: table of point 1 not in force");
+    sched_poll_start(1);
+    start_generator(16, 0);
+    repeat (8000) @(posedge clk);
+    stop_generator();
+    wait_idle();
+    sched_poll_end();
+    sched_debt_bounds("idle_first_trfcpb", 1, 0);
+  endtask
+
+  // counts of one log: refresh closes followed by their REF
+  function automatic int sched_closes_before_ref(int pc, bit all_bank);
+    int found = 0;
+    foreach (sched_log[i]) begin
+      sched_event_t e = sched_log[i];
+      if (e.pc != pc || e.kind >= SCHED_COL) continue;
+      if (all_bank ? e.kind == int'(PHC_ROW_PREA) : e.kind == int'(PHC_ROW_PRE)) begin
+        for (int j = i + 1; j < sched_log.size(); j++) begin
+          sched_event_t n = sched_log[j];
+          if (n.pc != pc || n.kind >= SCHED_COL) continue;
+          if (!all_bank && n.kind != int'(PHC_ROW_PREA) && n.kind != int'(PHC_ROW_REFAB) &&
+              n.bank != e.bank)
+            continue;
+          if (n.kind == (all_bank ? int'(PHC_ROW_REFAB) : int'(PHC_ROW_REFPB))) found++;
+          break;
+        end
+      end
+    end
+    return found;
+  endfunction
+
+  // Checks per window, both pseudo-channels:
+  //   REFAB and REFPB equal the device model's counts of those commands.
+  //   FORCE equals the PREA commands followed by a REFab in all-bank mode, and is at most the PRE
+  //   commands followed by a REFpb of their bank in per-bank mode.
+  //   PULLIN is zero with a pull-in bound of zero, else at most the REF count, and above zero
+  //   after an idle stretch.
+  //   CONT is zero with continuous mode disabled, else at most the REF count plus one, and above
+  //   zero in the window whose enable threshold is one.
+  task automatic test_refresh_counters_match();
+    // mode, order, P, pull-in, continuous enable, on, off, traffic (0 hits, 1 heavy, 2 light)
+    int settings[6][8] = '{
+        '{1, 0, 1, 0, 0, 1, 0, 0},
+        '{1, 0, 4, 4, 1, 2, 0, 2},
+        '{2, 0, 1, 0, 0, 1, 0, 0},
+        '{2, 1, 2, 0, 1, 1, 0, 1},
+        '{2, 1, 8, 4, 1, 6, 1, 2},
+        '{0, 1, 8, 4, 1, 6, 1, 1}
+    };
+    backpressure(0, 100);
+    foreach (settings[s]) begin
+      bit [31:0] first[2][5];
+      bit [31:0] last[2][5];
+      int dev_first[2][2];
+      int mode = settings[s][0];
+      bit all_bank = (mode == int'(PHC_REF_ALL_BANK));
+      string label = $sformatf(
+          "refresh_counters_match mode %0d order %0d P %0d pull-in %0d cont %0d",
+          mode,
+          settings[s][1],
+          settings[s][2],
+          settings[s][3],
+          settings[s][4]
+      );
+      sched_off_load();
+      sched_counters(first);
+      for (int pc = 0; pc < 2; pc++) begin
+        dev_first[pc][0] = sched_dev_count(pc, PHC_ROW_REFAB);
+        dev_first[pc][1] = sched_dev_count(pc, PHC_ROW_REFPB);
+      end
+      sched_log.delete();
+      sched_log_on = 1'b1;
+      sched_load(mode, settings[s][1], settings[s][2], settings[s][3], settings[s][4],
+                 settings[s][5], settings[s][6]);
+      case (settings[s][7])
+        0: begin
+          traffic.window_base.delete();
+          traffic.window_size.delete();
+          traffic.add_window($urandom & 32'h3fff_f800, 32'h800);
+          sched_traffic(7000, 16, 0);
+        end
+        1: begin
+          traffic.random_windows(4, 32'h1_0000);
+          sched_traffic(7000, 16, 0);
+        end
+        default: begin
+          traffic.random_windows(4, 32'h1_0000);
+          sched_traffic(5000, 2, 60);
+          repeat (3000) @(posedge clk);
+        end
+      endcase
+      sched_off_load();
+      sched_log_on = 1'b0;
+      sched_counters(last);
+      for (int pc = 0; pc < 2; pc++) begin
+        int refab = int'(last[pc][0] - first[pc][0]);
+        int refpb = int'(last[pc][1] - first[pc][1]);
+        int force_count = int'(last[pc][2] - first[pc][2]);
+        int pullin = int'(last[pc][3] - first[pc][3]);
+        int cont = int'(last[pc][4] - first[pc][4]);
+        int dev_refab = sched_dev_count(pc, PHC_ROW_REFAB) - dev_first[pc][0];
+        int dev_refpb = sched_dev_count(pc, PHC_ROW_REFPB) - dev_first[pc][1];
+        int closes = sched_closes_before_ref(pc, all_bank);
+        int refs = refab + refpb;
+        $display(
+            "%s PC%0d: REFAB %0d (device %0d) REFPB %0d (device %0d) FORCE %0d (closes before REF %0d) PULLIN %0d CONT %0d",
+            label, pc, refab, dev_refab, refpb, dev_refpb, force_count, closes, pullin, cont);
+        check(refab == dev_refab && refpb == dev_refpb, $sformatf(
+              "%s PC%0d: REFAB %0d REFPB %0d, device model %0d and %0d",
+              label,
+              pc,
+              refab,
+              refpb,
+              dev_refab,
+              dev_refpb
+              ));
+        if (mode == int'(PHC_REF_OFF))
+          check(refs == 0 && force_count == 0 && pullin == 0 && cont == 0, $sformatf(
+                "%s PC%0d: counters moved with refresh off", label, pc));
+        if (all_bank)
+          check(force_count == closes, $sformatf(
+                "%s PC%0d: FORCE %0d, PREA followed by REFab %0d", label, pc, force_count, closes));
+        else
+          check(force_count <= closes, $sformatf(
+                "%s PC%0d: FORCE %0d, PRE followed by REFpb of the bank %0d",
+                label,
+                pc,
+                force_count,
+                closes
+                ));
+        if (all_bank && settings[s][7] == 0)
+          check(force_count > 0, $sformatf("%s PC%0d: no forced close under row hits", label, pc));
+        if (settings[s][3] == 0)
+          check(pullin == 0, $sformatf(
+                "%s PC%0d: PULLIN %0d with pull-in bound 0", label, pc, pullin));
+        else
+          check(pullin <= refs && (settings[s][7] != 2 || pullin > 0), $sformatf(
+                "%s PC%0d: PULLIN %0d with %0d REF", label, pc, pullin, refs));
+        if (settings[s][4] == 0)
+          check(cont == 0, $sformatf("%s PC%0d: CONT %0d with continuous mode off", label, pc, cont
+                ));
+        else
+          check(cont <= refs + 1 && (settings[s][5] != 1 || cont > 0), $sformatf(
+                "%s PC%0d: CONT %0d with %0d REF", label, pc, cont, refs));
+      end
+    end
+  endtask
+
   task automatic sched_tests(string name, output bit found);
     found = 1'b1;
     case (name)
+      "ref_rowhit_hold": test_ref_rowhit_hold();
+      "ref_temp_mid_window": test_ref_temp_mid_window();
+      "wtr_after_refresh": test_wtr_after_refresh();
+      "write_b_readback_minbatch": test_write_b_readback_minbatch();
+      "write_flood_read": test_write_flood_read();
+      "promoted_miss": test_promoted_miss();
+      "promoted_read_write_stream": test_promoted_read_write_stream();
+      "write_starve_turnaround": test_write_starve_turnaround();
+      "ref_hot_max_wait": test_ref_hot_max_wait();
+      "ref_rounding": test_ref_rounding();
+      "idle_first_trfcpb": test_idle_first_trfcpb();
+      "refresh_counters_match": test_refresh_counters_match();
       default: found = 1'b0;
     endcase
   endtask

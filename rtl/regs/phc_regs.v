@@ -1,6 +1,7 @@
 module phc_regs (
     clk,
     rst_n,
+    phc_rst_live,
     phc_apb_psel,
     phc_apb_penable,
     phc_apb_pwrite,
@@ -41,6 +42,7 @@ module phc_regs (
 
   input wire clk;
   input wire rst_n;
+  input wire phc_rst_live;
   input wire phc_apb_psel;
   input wire phc_apb_penable;
   input wire phc_apb_pwrite;
@@ -152,19 +154,8 @@ module phc_regs (
     end
   endfunction
 
-  // no transfer completes in reset, and the reset net is not used as data
-  reg phc_regs_live_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phc_regs_live_q <= 1'b0;
-    end else begin
-      phc_regs_live_q <= 1'b1;
-    end
-  end
-
-  // access decode
-  wire phc_regs_access = phc_apb_psel && phc_apb_penable && phc_regs_live_q;
+  // access decode, no transfer completes in reset
+  wire phc_regs_access = phc_apb_psel && phc_apb_penable && phc_rst_live;
   wire phc_regs_write = phc_regs_access && phc_apb_pwrite;
   wire [11:0] phc_regs_addr = phc_apb_paddr;
   wire [31:0] phc_regs_wdata = phc_apb_pwdata;

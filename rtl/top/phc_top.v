@@ -91,13 +91,15 @@ module phc_top (
 
   // reset and synchronizers
   wire phc_top_rst_n;
+  wire phc_top_rst_live;
   wire phc_top_temp_hot;
   wire phc_top_clk_ack;
 
   phc_rst_sync u_rst_sync (
       .clk          (clk),
       .phc_rst_n_in (rst_n),
-      .phc_rst_n_out(phc_top_rst_n)
+      .phc_rst_n_out(phc_top_rst_n),
+      .phc_rst_live (phc_top_rst_live)
   );
 
   phc_sync #(
@@ -187,6 +189,7 @@ module phc_top (
   phc_regs u_regs (
       .clk                  (clk),
       .rst_n                (phc_top_rst_n),
+      .phc_rst_live         (phc_top_rst_live),
       .phc_apb_psel         (phc_apb_psel),
       .phc_apb_penable      (phc_apb_penable),
       .phc_apb_pwrite       (phc_apb_pwrite),

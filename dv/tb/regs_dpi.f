@@ -1,0 +1,1 @@
+dv/tb/phc_regs_header.c
