@@ -15,4 +15,4 @@ netlist=$(find "$out/results" -name 1_synth.v -o -name 1_2_yosys.v | head -1)
 PHC_NETLIST=$netlist PHC_SDC=$root/syn/asap7/constraints.sdc PHC_OUT=$out \
   openroad -no_init -exit "$root/syn/asap7/timing.tcl" > "$out/timing.rpt" 2>&1 || { tail -30 "$out/timing.rpt"; exit 1; }
 grep -A2 -E '^(cells per unit|worst slack)' "$out/timing.rpt" || true
-cat "$out/timing_summary.txt"
+cat "$out/timing_summary.txt" "$out/timing_named.txt"

@@ -13,7 +13,7 @@ read_sdc $::env(PHC_SDC)
 source $platform/setRC.tcl
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_max_fanout 24 [current_design]
-repair_design
+repair_design -pre_placement -buffer_gain 4.0
 
 # resets are unbuffered before placement, so only the data paths are reported
 puts "worst slack"
@@ -39,3 +39,27 @@ foreach unit {u_fe u_rrp u_fpu u_regs g_pc[0].u_sch g_pc[0].u_btt g_pc[0].u_ref}
   puts $summary [format "%-18s worst slack %8.1f ps  %s -> %s" $unit $slack $start $end]
 }
 close $summary
+
+# paths named by the design review
+set named [open $::env(PHC_OUT)/timing_named.txt w]
+proc phc_named {out label through to} {
+  if {[llength $through] == 0 || [llength $to] == 0} {
+    puts $out "$label: pins not found"
+    return
+  }
+  set path [find_timing_paths -through $through -to $to -path_delay max -group_path_count 1]
+  if {[llength $path] == 0} {
+    puts $out "$label: no constrained path"
+    return
+  }
+  set p [lindex $path 0]
+  puts $out [format "%-40s worst slack %8.1f ps  %s -> %s" $label [get_property $p slack] \
+    [get_full_name [get_property $p startpoint]] [get_full_name [get_property $p endpoint]]]
+}
+set pick [get_pins -quiet {g_pc[0].u_btt/phc_sch_col_valid g_pc[0].u_btt/phc_sch_row_valid}]
+set btt_d [get_pins -quiet -hierarchical {g_pc[0].u_btt/*/D}]
+phc_named $named "pick to tracker counter load" $pick $btt_d
+set act [get_pins -quiet -hierarchical {g_pc[0].u_sch/phc_sch_phy_row_type_q*/QN g_pc[0].u_sch/phc_sch_phy_row_type_q*/Q}]
+set flags [get_pins -quiet -hierarchical {g_pc[0].u_sch/u_rq/phc_q_flag_q*/D}]
+phc_named $named "ACT row-hit broadcast" $act $flags
+close $named
