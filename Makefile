@@ -3,6 +3,8 @@ SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
+# optimisation of the testbench build, lowered for the planted-fault builds
+VL_OPT ?=
 TB_BIN := $(BUILD)/dv/obj/phc_tb
 export TMPDIR := /tmp
 
@@ -27,7 +29,9 @@ tb: $(TB_BIN)
 $(TB_BIN): $(shell find rtl dv/tb dv/checkers -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.f')
 	mkdir -p $(BUILD)/dv/obj
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl/include -f $(RTL_F) $(TB_F) \
-	  --top-module phc_tb_top -Mdir $(BUILD)/dv/obj -o phc_tb -j $(JOBS) > $(BUILD)/dv_build.log 2>&1 \
+	  --top-module phc_tb_top -Mdir $(BUILD)/dv/obj -o phc_tb -j $(JOBS) \
+	  $(if $(VL_OPT),-MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)") \
+	  > $(BUILD)/dv_build.log 2>&1 \
 	  || (tail -40 $(BUILD)/dv_build.log; exit 1)
 
 test: $(TB_BIN) unit
@@ -53,7 +57,7 @@ model:
 formal:
 	scripts/run_formal.sh $(BUILD)/formal
 
-mutants: $(TB_BIN)
+mutants:
 	scripts/mutants.sh run dv/mutants.tsv $(BUILD)/mutants $(JOBS)
 
 synth:

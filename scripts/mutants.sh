@@ -12,16 +12,16 @@ one() {
   local id=$1 unit=$2 test=$3 root=$4 out=$5 table=$6
   local copy="$out/m$id"
   rm -rf "$copy"; mkdir -p "$copy"
-  cp -r "$root/rtl" "$root/dv" "$root/scripts" "$root/Makefile" "$copy/"
+  cp -r "$root/rtl" "$root/dv" "$root/scripts" "$root/sw" "$root/Makefile" "$copy/"
   python3 "$root/scripts/mutants.py" apply "$table" "$id" "$copy" > "$copy/apply.log" 2>&1 \
     || { echo "$id line-gone"; return; }
   local name=${test%%:*} seed=${test##*:}
   if [ "$name" = btt_unit ]; then
-    (cd "$copy" && make -s unit-btt BUILD="$copy/build" JOBS=2 > "$copy/run.log" 2>&1)
+    (cd "$copy" && make -s unit-btt BUILD="$copy/build" JOBS=2 VL_OPT=-O0 > "$copy/run.log" 2>&1)
     local rc=$?
     [ -f "$copy/build/btt/obj/phc_btt_tb" ] || { echo "$id build-error"; return; }
   else
-    (cd "$copy" && make -s tb BUILD="$copy/build" JOBS=2 > "$copy/build.log" 2>&1) \
+    (cd "$copy" && make -s tb BUILD="$copy/build" JOBS=2 VL_OPT=-O0 > "$copy/build.log" 2>&1) \
       || { echo "$id build-error"; return; }
     timeout 1200 "$copy/build/dv/obj/phc_tb" +TEST="$name" +SEED="$seed" +verilator+rand+reset+2 \
       +verilator+seed+"$seed" > "$copy/run.log" 2>&1
