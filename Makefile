@@ -43,6 +43,7 @@ unit-btt:
 	mkdir -p $(BUILD)/btt
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Irtl/include --top-module phc_btt_tb \
 	  -Mdir $(BUILD)/btt/obj -o phc_btt_tb -j $(JOBS) -f rtl/btt/btt.f dv/checkers/phc_btt_chk.sv \
+	  $(if $(VL_OPT),-MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)") \
 	  dv/unit/btt/phc_btt_tb.sv > $(BUILD)/btt_build.log 2>&1 || (tail -30 $(BUILD)/btt_build.log; exit 1)
 	$(BUILD)/btt/obj/phc_btt_tb | tee $(BUILD)/btt_unit.log | tail -3
 	@grep -qE '^[1-9][0-9]* passed, 0 failed' $(BUILD)/btt_unit.log
