@@ -623,6 +623,27 @@ module phc_dev_model #(
         power   = SELF_REFRESH;
         t_sre   = cycle;
         sre_tbl = tbl;
+        // SRE needs every earlier spacing met, so after SRX only tXS binds, counted in the new
+        // table's cycles
+        for (int c = 0; c < NUM_BANKS; c++) begin
+          t_act[c] = NEVER;
+          t_pre[c] = NEVER;
+          t_rd[c] = NEVER;
+          t_wr[c] = NEVER;
+          t_refpb[c] = NEVER;
+        end
+        for (int g = 0; g < 4; g++) begin
+          t_act_bg[g] = NEVER;
+          t_rd_bg[g] = NEVER;
+          t_wr_bg[g] = NEVER;
+          act_history[g] = NEVER;
+        end
+        t_rd_any = NEVER;
+        t_wr_any = NEVER;
+        t_refab = NEVER;
+        t_mrs = NEVER;
+        t_pde = NEVER;
+        t_pdx = NEVER;
       end
 
       PHC_ROW_SRX: begin
