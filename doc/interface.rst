@@ -651,7 +651,7 @@ and the last write to the bank, the RDA or WRA itself included.
 Bank state rules apply as well. ACT and REFpb need the bank closed, RD, RDA, WR and WRA need it open to the
 unit's row with no precharge pending, and PRE needs it open. REFab, MRS and SRE need every bank closed.
 Between PDE and PDX the only command is PDX, and between SRE and SRX the only command is SRX. Commands after SRX are not spaced against commands before SRE, because self-refresh and the
-clock-change handshake separate them by far more than any table value. After SRX only tXS binds, counted in
+clock-change handshake separate them. After SRX only tXS binds, counted in
 cycles of the table loaded during self-refresh.
 
 
