@@ -14,5 +14,6 @@ netlist=$(find "$out/results" -name 1_synth.v -o -name 1_2_yosys.v | head -1)
 [ -n "$netlist" ] || { echo "no synthesized netlist"; exit 1; }
 PHC_NETLIST=$netlist PHC_SDC=$root/syn/asap7/constraints.sdc PHC_OUT=$out \
   openroad -no_init -exit "$root/syn/asap7/timing.tcl" > "$out/timing.rpt" 2>&1 || { tail -30 "$out/timing.rpt"; exit 1; }
-grep -A2 -E '^(cells per unit|worst slack)' "$out/timing.rpt" || true
+python3 "$root/scripts/synth_units.py" "$(find "$out/reports" -name synth_stat.txt | head -1)"
+grep -A2 -E '^worst slack' "$out/timing.rpt"
 cat "$out/timing_summary.txt" "$out/timing_named.txt"
