@@ -28,11 +28,12 @@ tb: $(TB_BIN)
 
 $(TB_BIN): $(shell find rtl dv/tb dv/checkers -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.f')
 	mkdir -p $(BUILD)/dv/obj
-	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Irtl/include -f $(RTL_F) $(TB_F) \
-	  --top-module phc_tb_top -Mdir $(BUILD)/dv/obj -o phc_tb -j $(JOBS) \
-	  $(if $(VL_OPT),-MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)") \
-	  > $(BUILD)/dv_build.log 2>&1 \
+	$(VERILATOR) --cc --exe --main --timing --assert -Wall -Wno-fatal -Irtl/include -f $(RTL_F) $(TB_F) \
+	  --top-module phc_tb_top -Mdir $(BUILD)/dv/obj -o phc_tb > $(BUILD)/dv_build.log 2>&1 \
 	  || (tail -40 $(BUILD)/dv_build.log; exit 1)
+	$(MAKE) -C $(BUILD)/dv/obj -f Vphc_tb_top.mk -f $(CURDIR)/scripts/tb_build.mk -j $(JOBS) \
+	  $(if $(VL_OPT),OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)) \
+	  >> $(BUILD)/dv_build.log 2>&1 || (tail -40 $(BUILD)/dv_build.log; exit 1)
 
 test: $(TB_BIN) unit
 	cat dv/tests.list dv/tests_*.list > $(BUILD)/all_tests.list 2>/dev/null; scripts/run_tests.sh $(TB_BIN) $(BUILD)/all_tests.list dv/known_issues.list $(BUILD)/tests $(JOBS)
