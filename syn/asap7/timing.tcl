@@ -56,10 +56,10 @@ proc phc_named {out label through to} {
   puts $out [format "%-40s worst slack %8.1f ps  %s -> %s" $label [get_property $p slack] \
     [get_full_name [get_property $p startpoint]] [get_full_name [get_property $p endpoint]]]
 }
-set pick [get_pins -quiet {g_pc[0].u_btt/phc_sch_col_valid g_pc[0].u_btt/phc_sch_row_valid}]
-set btt_d [get_pins -quiet -hierarchical {g_pc[0].u_btt/*/D}]
+set pick [get_pins -quiet {g_pc?0?.u_btt/phc_sch_col_valid g_pc?0?.u_btt/phc_sch_row_valid}]
+set btt_d [get_pins -quiet -hierarchical {g_pc?0?.u_btt/*/D}]
 phc_named $named "pick to tracker counter load" $pick $btt_d
-set act [get_pins -quiet -hierarchical {g_pc[0].u_sch/phc_sch_phy_row_type_q*/QN g_pc[0].u_sch/phc_sch_phy_row_type_q*/Q}]
-set flags [get_pins -quiet -hierarchical {g_pc[0].u_sch/u_rq/phc_q_flag_q*/D}]
+set act [get_pins -quiet -hierarchical {g_pc?0?.u_sch/phc_sch_phy_row_*_q*/QN g_pc?0?.u_sch/phc_sch_phy_row_*_q*/Q}]
+set flags [get_pins -quiet -hierarchical {g_pc?0?.u_sch/u_rq/phc_q_flag_q*/D}]
 phc_named $named "ACT row-hit broadcast" $act $flags
 close $named
