@@ -12,11 +12,11 @@ RTL_F := rtl/phc_top.f
 SYN_F := syn/asap7/asap7.f
 TB_F := -f dv/tb/dev.f -f dv/tb/tb.f -f dv/tb/regs_dpi.f -f dv/checkers/checkers.f
 
-.PHONY: all ci lint test unit unit-btt elab model formal mutants synth clean tb
+.PHONY: all ci lint test unit unit-btt elab model formal coverage mutants synth clean tb
 
 all: lint elab test
 
-ci: lint elab test
+ci: lint elab test formal coverage mutants
 
 lint:
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module phc_top
@@ -58,6 +58,9 @@ model:
 
 formal:
 	scripts/run_formal.sh $(BUILD)/formal
+
+coverage:
+	JOBS=$(JOBS) scripts/run_coverage.sh $(BUILD)/coverage
 
 mutants:
 	scripts/mutants.sh run dv/mutants.tsv $(BUILD)/mutants $(JOBS)

@@ -7,9 +7,11 @@ tb_list=${TB_LIST:-dv/tb/tb.f}
 export TMPDIR=/tmp
 mkdir -p "$out/runs"
 
-verilator --binary --timing --assert -Wno-fatal --coverage-line --coverage-user -Irtl/include \
+verilator --cc --exe --main --timing --assert -Wno-fatal --coverage-line --coverage-user -Irtl/include \
   -f rtl/phc_top.f -f dv/tb/dev.f -f "$tb_list" -f dv/checkers/checkers.f -f dv/tb/regs_dpi.f \
-  --top-module phc_tb_top -Mdir "$out/obj" -o phc_tb -j "$jobs" > "$out/build.log" 2>&1 \
+  --top-module phc_tb_top -Mdir "$out/obj" -o phc_tb > "$out/build.log" 2>&1 \
+  || { tail -30 "$out/build.log"; exit 1; }
+make -C "$out/obj" -f Vphc_tb_top.mk -f "$(pwd)/scripts/tb_build.mk" -j "$jobs" >> "$out/build.log" 2>&1 \
   || { tail -30 "$out/build.log"; exit 1; }
 
 # every test of the list, coverage written even when a test fails
