@@ -56,7 +56,7 @@ proc phc_named {out label through to} {
   puts $out [format "%-40s worst slack %8.1f ps  %s -> %s" $label [get_property $p slack] \
     [get_full_name [get_property $p startpoint]] [get_full_name [get_property $p endpoint]]]
 }
-set pick [get_pins -quiet {g_pc?0?.u_btt/phc_sch_col_valid g_pc?0?.u_btt/phc_sch_row_valid}]
+set pick [get_pins -quiet -hierarchical {g_pc?0?.u_sch/*}]
 set btt_d [get_pins -quiet -hierarchical {g_pc?0?.u_btt/*/D}]
 phc_named $named "pick to tracker counter load" $pick $btt_d
 set act [get_pins -quiet -hierarchical {g_pc?0?.u_sch/phc_sch_phy_row_*_q*/QN g_pc?0?.u_sch/phc_sch_phy_row_*_q*/Q}]
