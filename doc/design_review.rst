@@ -24,44 +24,43 @@ not yet covered.
      - high
      - Idle includes the front-end FIFOs and pipeline stages, both queues, the issued-read FIFOs and the write
        data sequencers. PDE is decided from registered state and holds the schedulers in the same cycle.
-     - ``pd_late_request`` (AR or W in the last idle cycles, refresh off and pull-in at its bound)
-     - not yet run
+     - ``pd_late_request``, ``pd_late_request_w`` (AR or W beat in the last idle cycles, refresh off and pull-in at its bound)
+     - passes
    * - 2
      - PDE is issued while read data is still returning or inside write recovery.
      - high
      - The tracker keeps read-to-PDE (RL+2) and write-to-PDE (WL+2+tWR) spacing.
-     - ``pd_after_access`` (idle time 1 and 2 after a read and a write); the device model checks both spacings
-     - not yet run
+     - ``pd_after_access`` (idle time 1 and 2 after a read and a write); the device model checks both spacings. The write spacing was hit exactly, the read spacing only with 4 cycles to spare.
+     - passes
    * - 3
      - With a minimum batch, a read linked to a posted write is the only read, the scheduler has switched to
        reads and the batch can never issue.
      - high
      - The minimum batch holds only while the batch can make progress. A batch whose oldest read is linked
        to a queued write ends at once.
-     - ``write_b_readback`` with minimum batch 8 and low watermark 8; read-wait assertion in the scheduler
-       checker
-     - see README
+     - ``write_b_readback``, ``write_b_readback_minbatch``; read-wait assertion in the scheduler checker
+     - passes
    * - 4
      - Reads starve behind a write stream that refills the write queue as fast as it drains.
      - high
      - The oldest read passing the age cap switches the batch back to reads.
      - ``write_flood_read`` (full-rate writes with one read of another ID); read-wait assertion
-     - not yet run
+     - passes
    * - 5
      - A promoted row miss may not precharge while younger hits remain, and the younger hits may not take
        columns to its bank, so both wait forever.
      - high
      - A promoted entry's PRE waits only for hits older than itself, in either queue.
-     - ``promoted_miss`` (row-hit stream of one ID against an aged miss of another ID to the same bank)
-     - not yet run
+     - ``promoted_miss``, ``promoted_read_write_stream``; the pipeline model
+     - passes
    * - 6
      - A read inserted in the cycle its bank's only hit issues as RDA, or the bank is precharged, keeps a
        stale row-hit flag and is sent to a closed or reopened bank.
      - high
      - An inserted entry takes its flag from the bank state after that cycle's row and column commands, RDA
        and WRA counting as closing. A column command also needs the tracker to hold the bank open to its row.
-     - ``insert_race``; column-to-closed-bank assertion in the scheduler checker
-     - see README
+     - ``insert_race``; column-to-closed-bank assertion in the scheduler checker; the pipeline model
+     - passes
    * - 7
      - The drain completes while units of a long burst still sit in the splitter or wait for W beats, and
        they reach the queues during self-refresh.
@@ -69,44 +68,44 @@ not yet covered.
      - The front end freezes between units at a switch request and keeps its partial bursts. The drain
        waits only for units already in the schedulers (see case 2 of the second review below).
      - ``switch_long_burst`` (switch during a long read burst with RREADY low and during a paused write)
-     - not yet run
+     - passes
    * - 8
      - With P = 1 and pull-in 0 a claim at debt 0 can never end in a REF, so no ACT ever issues. A disable
        threshold below minus the pull-in bound keeps continuous mode on forever.
      - high
      - Claim only at debt of at least max(P-1, 1) and only when a REF is permitted. P is 1 to 8. Thresholds
        are ordered: minus pull-in at most disable, below enable, at most P.
-     - ``postpone_p1``; formal proof that a claim implies a permitted REF (``make formal``)
-     - see README
+     - ``postpone_p1``; proof that a claim implies a permitted REF (``make formal``, task claim)
+     - passes
    * - 9
      - A reset at point 1 or 2 leaves the clock slow while the table resets to point 0, and a stale
        acknowledge can answer a new clock-change request.
      - high
      - Every initialization runs a four-phase clock-change handshake to point 0 while device reset is held.
-     - ``reset_at_point``, ``reset_in_srx``, ``reset_in_handshake``
-     - not yet run
+     - ``reset_at_point1``, ``reset_at_point2``, ``reset_in_srx``, ``reset_in_handshake``
+     - passes
    * - 10
      - The p99 latency target cannot pass with all-bank refresh, because every read arriving during tRP +
        tRFCab waits for it.
      - high
      - Per-bank refresh is the reset default and the target is measured in that mode. The all-bank figure is
        reported beside it.
-     - ``perf_latency``
-     - see README
+     - ``perf_latency``: 67 cycles per-bank, 106 cycles all-bank
+     - passes
    * - 11
      - The debt-bound constraint with tRFCpb cannot hold in per-bank mode at high temperature.
      - high
      - tRFCpb blocks only its bank. The next REFpb follows after tRREFD and the bank choice skips banks inside
        tRFCpb. The per-bank constraint uses tRREFD.
-     - formal debt-bound proof (``make formal``); ``ref_hot_max_wait``
-     - see README
+     - debt-bound proofs (``make formal``, tasks debt_pb and debt_ab); ``ref_hot_max_wait``
+     - passes
    * - 12
      - The pick-to-counter-load loop and the ACT row broadcast exceed 3.0 ns.
      - medium
      - The second-hit flag per bank and the counter load values are registered a cycle ahead. Row-hit flags
        update one cycle after ACT and an insert compares against the pending ACT.
-     - ``make synth`` worst paths of the scheduler and tracker
-     - see README
+     - ``make synth``: +563.7 ps worst slack of the whole design, +919.7 ps on the ACT row-hit broadcast, before placement
+     - passes
 
 Second review
 -------------
@@ -129,8 +128,8 @@ A second review of the plan worked six further cases by reading alone. Each was 
      - high
      - The registers keep the rounded-up count N. The engine ticks every N-1 cycles, and every (N-1)/2
        rounded down when hot. The device model derives the required refreshes from nanoseconds.
-     - device-model retention check in every top-level test
-     - see README
+     - ``ref_rounding``; the device model's retention check from nanoseconds in every top-level test
+     - passes
    * - R2
      - A switch deadlocks when a master's W data depends on a read that the frozen port will not accept, or
        when RREADY waits for an AW.
@@ -139,7 +138,7 @@ A second review of the plan worked six further cases by reading alone. Each was 
        drain waits only for the schedulers, the issued-read FIFOs and refresh debt, so it needs nothing from
        the master.
      - ``switch_copy_engine`` (W waits for R of a later AR)
-     - not yet run
+     - passes
    * - R3
      - After a reset in mid-handshake the generator finishes the old change and its acknowledge answers the
        new request for point 0 at the wrong frequency.
@@ -147,7 +146,7 @@ A second review of the plan worked six further cases by reading alone. Each was 
      - The generator returns the granted point with the acknowledge. On a mismatch the unit drops the
        request, waits for the acknowledge to fall and requests again.
      - ``reset_in_handshake`` with the stale acknowledge mode of the clock generator
-     - not yet run
+     - passes
    * - R4
      - A write batch ends during the turnaround wait because no write can issue yet, so a write below the
        low watermark starves behind a stream of reads.
@@ -155,18 +154,63 @@ A second review of the plan worked six further cases by reading alone. Each was 
      - Waits on timers count as progress, also for the minimum batch. A batch ends early only when every
        entry waits for a link, a refresh claim or the other queue.
      - ``write_starve_turnaround``
-     - not yet run
+     - passes
    * - R5
      - Pull-in credit earned in per-bank mode counts as all-bank credit after a configuration load.
      - high
      - The debt is set to zero at every configuration load, after the drain has paid positive debt. The round
        record is kept.
      - ``mode_change_pullin``
-     - not yet run
+     - passes
    * - R6
      - Idle-first order with no idle bank picks the bank just refreshed, which is inside tRFCpb, and the debt
        passes its bound.
      - high
      - The chosen bank is the lowest-numbered remaining bank that is not inside tRFCpb.
-     - formal debt-bound proof with the bank choice; ``ref_hot_max_wait``
+     - ``idle_first_trfcpb``; debt-bound proof with the bank choice at tRFCpb up to 3 cycles
+     - passes
+
+Findings of the design work
+---------------------------
+
+The protocol models and the tests found four further faults after the units were written. They are
+recorded here in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 20 9
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - D1
+     - A promoted read counted younger hits of the write queue as a reason to wait, so a stream of single
+       writes to its bank kept switching the batch and starved it.
+     - high
+     - A promoted head waits only for older hits of the other queue.
+     - ``promoted_read_write_stream``; the pipeline model (``make model``)
+     - passes
+   * - D2
+     - With tRAS of one cycle the scheduler precharged a bank in the cycle after its ACT, before the row-hit
+       flags were set, and repeated ACT and PRE forever.
+     - high
+     - No PRE is picked for the bank activated in the previous cycle.
+     - ``timing_boundary`` tables with tRAS 1
+     - see README
+   * - D3
+     - The internal precharge of an RDA ignored the write recovery of an earlier WR to the bank, and that
+       of a WRA the tRTP of an earlier RD.
+     - high
+     - The internal precharge takes place in the first cycle in which an explicit PRE would be legal.
+     - tracker unit testbench (``make unit``)
+     - passes
+   * - D4
+     - With a tRFCpb longer than a few refresh intervals, a round of pulled-in and postponed REFpb could
+       come back to a bank still inside tRFCpb, and its claim outlasted the forced-close bound.
+     - medium
+     - A register constraint on tRFCpb against P, the pull-in bound and tREFIpb.
+     - ``idle_first_trfcpb``, ``timing_boundary``
      - see README

@@ -48,8 +48,36 @@ OpenROAD flow in `$FLOW_HOME`). Verilator 5.052, slang, Yosys with `read_slang` 
 
 ## Measured results
 
+Figures are from the reference device at point 0 (333 MHz) with the reset configuration unless stated.
+Peak is one 512-bit R beat per cycle.
+
 | figure | target | measured | make target |
 |---|---|---|---|
+| sequential 64-byte reads, per-bank refresh | at least 88% of peak | 100.0% | `make test` (perf_seq_read) |
+| random 64-byte reads | at least 65% of peak | 99.2% | `make test` (perf_rand_read) |
+| per-bank refresh cost on random reads, against refresh off | at most 3% | -0.2% | `make test` (perf_refresh_cost) |
+| p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 67 cycles | `make test` (perf_latency) |
+| the same with all-bank refresh | reported only | 106 cycles | `make test` (perf_latency) |
+| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement | not negative | +563.7 ps | `make synth` |
+| cells and flops of the whole design | | 235,448 and 24,091 | `make synth` |
+
+With the reference device's short tFAW and tRRD, random 64-byte reads are limited by the data bus and not
+by activations, which is why the random figure is close to the sequential one.
+
+Cells and flops per unit from `make synth`:
+
+| unit | cells | flops |
+|---|---|---|
+| scheduler (both) | 157,000 | 11,768 |
+| read return path | 29,237 | 5,266 |
+| tracker (both) | 25,718 | 3,872 |
+| register file | 8,565 | 1,394 |
+| front end | 8,232 | 1,074 |
+| frequency and power unit | 4,281 | 523 |
+| refresh engine (both) | 2,402 | 188 |
+
+The worst path of every unit closes with at least 560 ps to spare. The scheduler and tracker share the
+worst path (refresh request through the row arbiter into the tracker's PREA readiness).
 
 ## Known issues
 
