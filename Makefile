@@ -10,6 +10,8 @@ export TMPDIR := /tmp
 
 RTL_F := rtl/phc_top.f
 SYN_F := syn/asap7/asap7.f
+# simulation model of the ASAP7 register-file macro, for checking the synthesis build
+MACRO_SIM := syn/asap7/sim/fakeregfile_64x64.v
 TB_F := -f dv/tb/dev.f -f dv/tb/tb.f -f dv/tb/regs_dpi.f -f dv/checkers/checkers.f
 
 .PHONY: all ci lint test unit unit-btt elab model formal coverage mutants synth clean tb
@@ -20,9 +22,9 @@ ci: lint elab test formal coverage mutants
 
 lint:
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module phc_top
-	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(SYN_F) --top-module phc_top
+	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(SYN_F) $(MACRO_SIM) --top-module phc_top
 	slang --top phc_top -Irtl/include -f $(RTL_F) -q
-	slang --top phc_top -Irtl/include -f $(SYN_F) -q
+	slang --top phc_top -Irtl/include -f $(SYN_F) $(MACRO_SIM) -q
 
 tb: $(TB_BIN)
 
