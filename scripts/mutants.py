@@ -76,8 +76,12 @@ def apply(table, ident, root):
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        print(f"mutant {ident}: line gone")
-        return 2
+        # the line may have moved with edits above it; it is gone only if its text is not unique
+        moved = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(moved) != 1:
+            print(f"mutant {ident}: line gone")
+            return 2
+        number = moved[0]
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
