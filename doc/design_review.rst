@@ -96,7 +96,8 @@ not yet covered.
      - The debt-bound constraint with tRFCpb cannot hold in per-bank mode at high temperature.
      - high
      - tRFCpb blocks only its bank. The next REFpb follows after tRREFD and the bank choice skips banks inside
-       tRFCpb. The per-bank constraint uses tRREFD.
+       tRFCpb. The per-bank constraint uses tRREFD, later corrected to the larger of tRREFD and tRRD_S
+       (case D5).
      - debt-bound proofs (``make formal``, tasks debt_pb and debt_ab); ``ref_hot_max_wait``
      - passes
    * - 12
@@ -214,3 +215,11 @@ recorded here in the same form.
      - A register constraint on tRFCpb against P, the pull-in bound and tREFIpb.
      - ``idle_first_trfcpb``, ``timing_boundary``
      - see README
+   * - D5
+     - A per-bank claim's REFpb can wait tRRD_S after an ACT that the scheduler sends to another bank just
+       before the forced PRE, so the forced-close bound with tRREFD alone is exceeded when tRRD_S is the
+       larger of the two.
+     - medium
+     - The per-bank debt-bound constraint and the progress bound use max(tRREFD, tRRD_S).
+     - ``timing_boundary``; proofs progress_pb and debt_pb (``make formal``)
+     - passes

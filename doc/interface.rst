@@ -1430,8 +1430,8 @@ holds for the reset values at all three points.
      - (tREFIab − 1) >> 1 > REFWAIT + max(tRAS, tRTP, WL + 2 + tWR) + tRP + tRFCab, for every table used in
        this mode
    * - Debt bound, per-bank mode
-     - (tREFIpb − 1) >> 1 > REFWAIT + max(tRAS, tRTP, WL + 2 + tWR) + tRP + tRREFD, for every table used in
-       this mode
+     - (tREFIpb − 1) >> 1 > REFWAIT + max(tRAS, tRTP, WL + 2 + tWR) + tRP + max(tRREFD, tRRD_S), for every
+       table used in this mode
    * - Watermarks
      - SCH_WM.LOW < SCH_WM.HIGH
    * - Per-bank refresh recovery
@@ -1443,7 +1443,11 @@ holds for the reset values at all three points.
 
 The debt bound states that the halved interval exceeds the longest claim, so at most one tick can arrive
 while a claim is served and the debt never passes P. tRFCpb is absent from the per-bank bound because a
-REFpb blocks only its own bank and the next REFpb goes to another bank.
+REFpb blocks only its own bank and the next REFpb goes to another bank. Other banks keep taking ACTs during
+a per-bank claim, and the scheduler may issue one in the cycle before the claimed REFpb would be ready. That
+ACT delays the REFpb by up to tRRD_S − 1 cycles beyond tRP after the forced PRE, so the per-bank bound
+contains max(tRREFD, tRRD_S). A REFpb waits for tRREFD only when the claim starts right after the previous
+REFpb, and then no ACT to another bank can issue before that spacing has passed.
 
 
 Errors

@@ -798,6 +798,7 @@ module phc_tb_top;
     int half_pb;
     int half_ab;
     int closing;
+    int gap_pb;
     int room;
     bit rtw_long;
     t.rl = percent(50) ? 3 : 24;
@@ -829,17 +830,20 @@ module phc_tb_top;
     closing = t.ras;
     if (t.rtp > closing) closing = t.rtp;
     if (t.wl + 2 + t.wr > closing) closing = t.wl + 2 + t.wr;
+    gap_pb = (t.rrd_s > t.rrefd) ? t.rrd_s : t.rrefd;
     // shrink the longest contributor one cycle at a time until a REFWAIT of one fits the bound
-    while (half_pb <= 1 + closing + t.rp + t.rrefd) begin
+    while (half_pb <= 1 + closing + t.rp + gap_pb) begin
       if (t.ras == closing && t.ras > 1) t.ras--;
       else if (t.rtp == closing && t.rtp > 1) t.rtp--;
       else if (t.wl + 2 + t.wr == closing && t.wr > 1) t.wr--;
       else if (t.wl + 2 + t.wr == closing && t.wl > 2) t.wl--;
       else if (t.rp > 1) t.rp--;
+      else if (t.rrd_s == gap_pb && t.rrd_s > 1) t.rrd_s--;
       else t.rrefd--;
       closing = t.ras;
       if (t.rtp > closing) closing = t.rtp;
       if (t.wl + 2 + t.wr > closing) closing = t.wl + 2 + t.wr;
+      gap_pb = (t.rrd_s > t.rrefd) ? t.rrd_s : t.rrefd;
     end
     if (t.rc < t.ras + t.rp) t.rc = t.ras + t.rp;
     t.rtw = ((t.rl - t.wl + 3 > 1) ? t.rl - t.wl + 3 : 1) + (rtw_long ? 8 : 0);
@@ -847,7 +851,7 @@ module phc_tb_top;
     // tRFCpb constraint of the specification for the per-bank phases (P 8, pull-in 4)
     if (t.rfc_pb >= 3 * half_pb) t.rfc_pb = 3 * half_pb - 1;
     if (t.rtw + t.wl + 2 + t.wr < t.rtp) t.rtw = t.rtp - t.wl - 2 - t.wr;
-    room = half_pb - 1 - closing - t.rp - t.rrefd;
+    room = half_pb - 1 - closing - t.rp - gap_pb;
     t.refwait = percent(50) ? 1 : room;
     room = half_ab - 1 - t.refwait - closing - t.rp;
     t.rfc_ab = percent(50) ? 1 : ((room < 200) ? room : 200);

@@ -8,7 +8,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 6
+prove: depth 8
 cover: mode cover
 cover: depth 24
 

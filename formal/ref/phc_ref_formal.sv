@@ -23,6 +23,7 @@ module phc_ref_formal (
     input logic [ 5:0] phc_frm_wl,
     input logic [ 7:0] phc_frm_wr,
     input logic [ 7:0] phc_frm_rp,
+    input logic [ 7:0] phc_frm_rrds,
     input logic [ 7:0] phc_frm_rrefd,
     input logic [ 9:0] phc_frm_rfcab,
     input logic [ 9:0] phc_frm_rfcpb,
@@ -33,7 +34,7 @@ module phc_ref_formal (
   `include "phc_defs.vh"
   `include "phc_table.vh"
 
-  localparam integer FIELDS_W = 2 + 1 + 4 + 4 + 1 + 5 + 5 + 8 + 8 + 8 + 6 + 8 + 8 + 8 + 10 + 10 + 16 + 12;
+  localparam integer FIELDS_W = 2 + 1 + 4 + 4 + 1 + 5 + 5 + 8 + 8 + 8 + 6 + 8 + 8 + 8 + 8 + 10 + 10 + 16 + 12;
 
   // reset in the first cycle only
   logic phc_frm_init_q = 1'b1;
@@ -52,6 +53,7 @@ module phc_ref_formal (
     phc_frm_tbl[PHC_T_WR_LSB+:PHC_T_WR_W] = phc_frm_wr;
     phc_frm_tbl[PHC_T_RFCAB_LSB+:PHC_T_RFCAB_W] = phc_frm_rfcab;
     phc_frm_tbl[PHC_T_RFCPB_LSB+:PHC_T_RFCPB_W] = phc_frm_rfcpb;
+    phc_frm_tbl[PHC_T_RRDS_LSB+:PHC_T_RRDS_W] = phc_frm_rrds;
     phc_frm_tbl[PHC_T_RREFD_LSB+:PHC_T_RREFD_W] = phc_frm_rrefd;
     phc_frm_tbl[PHC_T_REFIAB_LSB+:PHC_T_REFIAB_W] = phc_frm_refiab;
     phc_frm_tbl[PHC_T_REFIPB_LSB+:PHC_T_REFIPB_W] = phc_frm_refipb;
@@ -114,7 +116,8 @@ module phc_ref_formal (
   wire [ 9:0] phc_frm_close_max = (phc_frm_ras >= phc_frm_rtp) ?
       ((phc_frm_ras >= phc_frm_write_close) ? {2'd0, phc_frm_ras} : phc_frm_write_close) :
       ((phc_frm_rtp >= phc_frm_write_close) ? {2'd0, phc_frm_rtp} : phc_frm_write_close);
-  wire [9:0] phc_frm_ref_gap = phc_frm_per_bank ? {2'd0, phc_frm_rrefd} : phc_frm_rfcab;
+  wire [ 7:0] phc_frm_gap_pb = (phc_frm_rrefd >= phc_frm_rrds) ? phc_frm_rrefd : phc_frm_rrds;
+  wire [9:0] phc_frm_ref_gap = phc_frm_per_bank ? {2'd0, phc_frm_gap_pb} : phc_frm_rfcab;
   wire [ 9:0] phc_frm_bound = {2'd0, phc_frm_wait} + phc_frm_close_max + {2'd0, phc_frm_rp} +
       phc_frm_ref_gap;
   wire [15:0] phc_frm_refi = phc_frm_per_bank ? {4'd0, phc_frm_refipb} : phc_frm_refiab;
@@ -175,6 +178,7 @@ module phc_ref_formal (
     phc_frm_wl,
     phc_frm_wr,
     phc_frm_rp,
+    phc_frm_rrds,
     phc_frm_rrefd,
     phc_frm_rfcab,
     phc_frm_rfcpb,
@@ -245,6 +249,7 @@ module phc_ref_formal (
     assume (phc_frm_wl >= 6'd2 && phc_frm_wl <= 6'd3);
     assume (phc_frm_wr >= 8'd1 && phc_frm_wr <= 8'd2);
     assume (phc_frm_rp >= 8'd1 && phc_frm_rp <= 8'd3);
+    assume (phc_frm_rrds >= 8'd1 && phc_frm_rrds <= 8'd3);
     assume (phc_frm_rrefd >= 8'd1 && phc_frm_rrefd <= 8'd3);
     assume (phc_frm_rfcab >= 10'd1 && phc_frm_rfcab <= 10'd7);
 `ifdef PHC_FRM_DEBT
@@ -286,13 +291,15 @@ module phc_ref_formal (
         assume (phc_frm_prea_ok || (phc_frm_bank_open == 16'd0));
       end
     end
-    if (phc_frm_closed_now && ({4'd0, phc_frm_closed_run} >= phc_frm_rp) &&
-        ({6'd0, phc_frm_since_ref_q} >= phc_frm_ref_gap)) begin
-      if (phc_frm_per_bank) begin
-        assume ((phc_ref_claim & ~phc_frm_refpb_ok) == 16'd0);
-      end else begin
-        assume (phc_frm_refab_ok);
-      end
+    // an ACT to another bank in the cycle before the REFpb is ready adds tRRD_S - 1
+    if (phc_frm_per_bank && phc_frm_closed_now &&
+        ({5'd0, phc_frm_closed_run} + 9'd1 >= {1'b0, phc_frm_rp} + {1'b0, phc_frm_rrds}) &&
+        ({4'd0, phc_frm_since_ref_q} >= phc_frm_rrefd)) begin
+      assume ((phc_ref_claim & ~phc_frm_refpb_ok) == 16'd0);
+    end
+    if (phc_frm_all_bank && phc_frm_closed_now && ({4'd0, phc_frm_closed_run} >= phc_frm_rp) &&
+        ({6'd0, phc_frm_since_ref_q} >= phc_frm_rfcab)) begin
+      assume (phc_frm_refab_ok);
     end
   end
 
