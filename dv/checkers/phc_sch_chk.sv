@@ -111,6 +111,24 @@ module phc_sch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     phc_sch_row_valid && phc_sch_row_type == PHC_ROW_PREA |-> !phc_sch_col_valid);
 
+  // a row the scheduler opened is not closed by it in the next cycle, before its hits are flagged
+  logic act_q;
+  logic [3:0] act_bank_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_q <= 1'b0;
+      act_bank_q <= '0;
+    end else begin
+      act_q <= sch_row && phc_sch_row_type == PHC_ROW_ACT;
+      act_bank_q <= row_bank;
+    end
+  end
+
+  a_pre_after_act :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_row && phc_sch_row_type == PHC_ROW_PRE && !phc_sch_ref_grant && act_q |->
+      row_bank != act_bank_q);
+
   // hold gating
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -245,8 +245,6 @@ module phc_sch (
 
   wire phc_sch_promo_rd = !phc_sch_batch_q && rq_over;
   wire phc_sch_promo_wr = phc_sch_batch_q && wq_over;
-  wire phc_sch_promo_rd_pre = phc_btt_pre_ok[rq_head_bank] && !wq_older_hit[rq_head_bank];
-  wire phc_sch_promo_wr_pre = phc_btt_pre_ok[wq_head_bank] && !rq_older_hit[wq_head_bank];
 
   // column winner
   wire phc_sch_col_win = rq_col_valid || wq_col_valid;
@@ -346,6 +344,11 @@ module phc_sch (
   // the bank activated last cycle has its hit flags updated only now, so it gets no pre yet
   wire [15:0] phc_sch_act_pending = phc_sch_upd_act ? (16'd1 << phc_sch_phy_row_bank_q) : 16'd0;
   wire [15:0] phc_sch_pre_ok = phc_btt_pre_ok & ~phc_sch_any_hit_q & ~phc_sch_act_pending;
+  // a promoted entry skips only the younger hits, so with tRAS of one it must still not close a
+  // row activated last cycle, whose hits (possibly its own) are not flagged yet
+  wire [15:0] phc_sch_promo_pre_ok = phc_btt_pre_ok & ~phc_sch_act_pending;
+  wire phc_sch_promo_rd_pre = phc_sch_promo_pre_ok[rq_head_bank] && !wq_older_hit[rq_head_bank];
+  wire phc_sch_promo_wr_pre = phc_sch_promo_pre_ok[wq_head_bank] && !rq_older_hit[wq_head_bank];
   wire phc_sch_upd_all = phc_sch_phy_row_valid_q && (phc_sch_phy_row_type_q == PHC_ROW_PREA ||
       phc_sch_phy_row_type_q == PHC_ROW_REFAB || phc_sch_phy_row_type_q == PHC_ROW_SRE);
   wire phc_sch_upd_bank = phc_sch_phy_row_valid_q && (phc_sch_phy_row_type_q == PHC_ROW_PRE ||

@@ -223,7 +223,8 @@ module phc_sch_queue #(
       act_bank = act_bank | ({4{phc_q_act_oh[i]}} & phc_q_bank_q[i*4+:4]);
       act_addr = act_addr | ({15{phc_q_act_oh[i]}} & phc_q_row_q[i*15+:15]);
       search_slot = search_slot | ({5{phc_q_match_oh[i]}} & phc_q_slot_q[i*SLOT_W+:5]);
-      older_hit_d = older_hit_d | ({16{phc_q_valid_q[i] & phc_q_flag_q[i] & phc_q_older[i]}} &
+      // from the updated flags, so a promoted entry sees a hit of last cycle's ACT in time
+      older_hit_d = older_hit_d | ({16{phc_q_valid_q[i] & phc_q_flag_upd[i] & phc_q_older[i]}} &
                                    phc_q_bank_hot[i*16+:16]);
       queue_hit = queue_hit | ({16{phc_q_valid_q[i] & phc_q_flag_q[i]}} & phc_q_bank_hot[i*16+:16]);
       busy_d = busy_d | ({16{phc_q_valid_q[i] & !(phc_q_col_oh[i] & phc_q_col_valid)}} &
