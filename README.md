@@ -81,3 +81,24 @@ worst path (refresh request through the row arbiter into the tracker's PREA read
 
 ## Known issues
 
+Each line is a missed target, a weakness or an item not yet built, with its reason.
+
+- Layout (`make pnr`) has not been run. Timing comes from `make synth` before placement, with zero wire
+  load after fanout buffering, so wire delay is not in the +563.7 ps figure.
+- The design has about 24,100 flops against the architecture's budget of about 17,000, and the two
+  schedulers are two thirds of the cells. The 64-entry collapsing read queues are the main cost.
+- Line and branch coverage (`make coverage`) is below the 90% target for branches; see the figure printed
+  by the run. Constant functions of the register file count as uncovered lines and carry no exclusion yet.
+- The refresh proofs hold at small sizes only (REFWAIT up to 3, tRFCab up to 7, tREFI up to 60 cycles, tRRD_S
+  up to 3) by k-induction at depth 8.
+- The scheduler checker bounds the wait of a read past the age cap by 1,024 cycles in which the scheduler is
+  neither held nor facing a refresh claim. That figure is not derived from the tables.
+- The Murphi models leave out DECERR, refresh claims, the power unit's hold, more than one bank and reset.
+- `pd_after_access` reaches the write-to-PDE spacing exactly but the read-to-PDE spacing only with four
+  cycles to spare, because the idle condition waits for the issued-read FIFOs to empty.
+- A read DECERR and a write DECERR in the same cycle give one DECERR pulse. The ERR bit is sticky, so
+  software still sees it.
+- A change of the address mapping takes effect at a configuration load while frozen bursts may still be in
+  the front end. Software must change the mapping only with no AXI traffic outstanding.
+- The device model reports random PHY values in the first cycle of simulation, before the reset reaches the
+  flops. The testbench clears that log before the test starts.
