@@ -32,8 +32,8 @@ The sums WL + 2 + tWR, WL + 2 + tWTR_L, WL + 2 + tWTR_S and RL + 2 are registere
 a table change by one cycle, which is safe because the table changes only at a configuration load with no
 command in flight.
 
-An auto-precharge fires in the first cycle an explicit PRE would be legal by tRAS and by tRTP (RDA) or
-write recovery (WRA), and then loads tRP. A bank with a pending auto-precharge reports itself not open, so
+An auto-precharge fires in the first cycle an explicit PRE would be legal, by tRAS, by tRTP of the last
+read and by the write recovery of the last write, and then loads tRP. A bank with a pending auto-precharge reports itself not open, so
 no column command reaches a closing bank. PREA is ready only when every open bank meets its PRE rules, and
 a pending auto-precharge may meet PREA only in the cycle it fires.
 
@@ -53,5 +53,5 @@ reset.
 Known limits
 ------------
 
-The auto-precharge of an RDA ignores the recovery of an earlier WR to its bank, and that of a WRA ignores
-tRTP of an earlier RD. The interface specification states the register constraint that makes both safe.
+Counters that run across a configuration load keep the old table's values. A switch passes through
+self-refresh, which the specification relies on to separate commands before SRE from commands after SRX.

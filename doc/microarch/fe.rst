@@ -67,6 +67,6 @@ remains between acceptance and emission.
 Known limits
 ------------
 
-WLAST is not checked. A narrow beat costs a full unit. One read unit and one write unit leave per cycle,
-and both can go to the same pseudo-channel in one cycle (see the Scheduler note). A read DECERR and a write
+WLAST is not checked. A narrow beat costs a full unit. At most one unit leaves per cycle. When the read
+splitter and the write path both have a unit, they take turns. A read DECERR and a write
 DECERR in one cycle give a single error pulse.

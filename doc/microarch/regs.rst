@@ -35,5 +35,5 @@ one-cycle pulses and clear together on a CNT_CTRL write.
 Known limits
 ------------
 
-PREADY is driven from PSEL and PENABLE alone, so the port answers an access even while the internal reset is
-asserted.
+PREADY is gated by a copy of the released reset from the reset synchronizer, so no access completes while
+the block is in reset and the reset tree stays off the APB data path.

@@ -63,5 +63,5 @@ Known limits
 ------------
 
 One insert per cycle is accepted, and the bound checker asserts that a read unit and a write unit never
-arrive together. The front end can deliver both in one cycle. The time stamps are 13 bits, so age
+arrive together. The front end alternates between its read and write paths to keep this. The time stamps are 13 bits, so age
 comparisons are correct for entries less than 4,096 cycles apart and for waits below 8,192 cycles.
