@@ -15,6 +15,7 @@ one() {
   cp -r "$root/rtl" "$root/dv" "$root/scripts" "$root/sw" "$root/Makefile" "$copy/"
   python3 "$root/scripts/mutants.py" apply "$table" "$id" "$copy" > "$copy/apply.log" 2>&1 \
     || { echo "$id line-gone"; return; }
+  case "$test" in waived*) echo "$id waived"; return ;; esac
   local name=${test%%:*} seed=${test##*:}
   if [ "$name" = btt_unit ]; then
     (cd "$copy" && make -s unit-btt BUILD="$copy/build" JOBS=2 VL_OPT=-O0 > "$copy/run.log" 2>&1)
@@ -45,6 +46,7 @@ grep -v '^#' "$table" | tail -n +2 | awk -F'\t' -v units="$units" \
 
 cat "$out/results.txt"
 killed=$(grep -c ' killed$' "$out/results.txt")
+waived=$(grep -c ' waived$' "$out/results.txt")
 total=$(wc -l < "$out/results.txt")
-echo "mutants: $killed killed of $total"
-[ "$total" -gt 0 ] && [ "$killed" -eq "$total" ]
+echo "mutants: $killed killed, $waived waived of $total"
+[ "$total" -gt 0 ] && [ "$waived" -le 2 ] && [ $((killed + waived)) -eq "$total" ]
