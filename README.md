@@ -60,6 +60,8 @@ Peak is one 512-bit R beat per cycle.
 | the same with all-bank refresh | reported only | 106 cycles | `make test` (perf_latency) |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement | not negative | +563.7 ps | `make synth` |
 | cells and flops of the whole design | | 235,448 and 24,091 | `make synth` |
+| refresh proofs: debt bound, forced-close progress, claim implies a permitted REF, per mode | proved | all pass, k-induction at depth 8 | `make formal` |
+| top-level test runs on fixed seeds, with the tracker unit testbench | all pass | 69 of 69 | `make test` |
 
 With the reference device's short tFAW and tRRD, random 64-byte reads are limited by the data bus and not
 by activations, which is why the random figure is close to the sequential one.
