@@ -2,7 +2,7 @@
 # apply each planted fault of the table to a copy of the tree and run its catching test
 # usage: mutants.sh run TABLE OUTDIR JOBS [UNIT...]
 set -u
-table=$2 out=$3 jobs=$4
+table=$(realpath "$2") out=$(realpath -m "$3") jobs=$4
 shift 4
 units="${*:-}"
 root=$(pwd)

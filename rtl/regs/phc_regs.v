@@ -80,6 +80,8 @@ module phc_regs (
   localparam integer TBL_FIELDS = PHC_TF_MR0;
 
   // table field layout by word index
+  // these functions run only at elaboration, so simulation coverage cannot reach them
+  /* verilator coverage_off */
   function integer phc_regs_field_lsb;
     input integer index;
     begin
@@ -153,6 +155,7 @@ module phc_regs (
       endcase
     end
   endfunction
+  /* verilator coverage_on */
 
   // access decode, no transfer completes in reset
   wire phc_regs_access = phc_apb_psel && phc_apb_penable && phc_rst_live;
