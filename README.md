@@ -62,6 +62,7 @@ Peak is one 512-bit R beat per cycle.
 | cells and flops of the whole design | | 235,448 and 24,091 | `make synth` |
 | refresh proofs: debt bound, forced-close progress, claim implies a permitted REF, per mode | proved | all pass, k-induction at depth 8 | `make formal` |
 | top-level test runs on fixed seeds, with the tracker unit testbench | all pass | 69 of 69 | `make test` |
+| line and branch coverage of `rtl/`, over Verilator's coverage points (1,048 line and 379 branch points) | 90% each | 99.4% line, 98.4% branch | `make coverage` |
 
 With the reference device's short tFAW and tRRD, random 64-byte reads are limited by the data bus and not
 by activations, which is why the random figure is close to the sequential one.
@@ -89,8 +90,8 @@ Each line is a missed target, a weakness or an item not yet built, with its reas
   load after fanout buffering, so wire delay is not in the +563.7 ps figure.
 - The design has about 24,100 flops against the architecture's budget of about 17,000, and the two
   schedulers are two thirds of the cells. The 64-entry collapsing read queues are the main cost.
-- Line and branch coverage (`make coverage`) is below the 90% target for branches; see the figure printed
-  by the run. Constant functions of the register file count as uncovered lines and carry no exclusion yet.
+- The test plan's cover points are not written as covergroups yet, so `make coverage` reports line and
+  branch coverage only. The one exclusion is the register file's elaboration-time functions.
 - The refresh proofs hold at small sizes only (REFWAIT up to 3, tRFCab up to 7, tREFI up to 60 cycles, tRRD_S
   up to 3) by k-induction at depth 8.
 - The scheduler checker bounds the wait of a read past the age cap by 1,024 cycles in which the scheduler is
