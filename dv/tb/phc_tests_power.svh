@@ -855,11 +855,29 @@
     u_clkgen.set_delay(10, 60);
   endtask
 
+  // mode-register values reach the device at a configuration load
+  task automatic pw_mrs_values();
+    bit [7:0] value[8];
+    foreach (value[i]) begin
+      value[i] = 8'($urandom_range(255, 1));
+      apb_write(PHC_R_TBL_BASE + 12'(4 * (PHC_TF_MR0 + i)), 32'(value[i]));
+    end
+    switch_point(0);
+    foreach (value[i]) begin
+      check(u_dev0.mode_reg[i] == value[i], $sformatf(
+            "pc0 MR%0d holds %h, expected %h", i, u_dev0.mode_reg[i], value[i]));
+      check(u_dev1.mode_reg[i] == value[i], $sformatf(
+            "pc1 MR%0d holds %h, expected %h", i, u_dev1.mode_reg[i], value[i]));
+    end
+    run_bursts(40, 8, 2);
+  endtask
+
   task automatic power_tests(string name, output bit found);
     found = 1'b1;
     pw_checks_on = 1'b1;
     case (name)
       "switch_all_pairs": pw_switch_all_pairs();
+      "mrs_values": pw_mrs_values();
       "switch_with_debt": pw_switch_with_debt();
       "switch_allbank_pullin": pw_switch_allbank_pullin(1'b0);
       "switch_new_table": pw_switch_allbank_pullin(1'b1);
