@@ -977,10 +977,56 @@
     end
   endtask
 
+  // idle-first order: banks with queued requests are refreshed after every idle bank of the round
+  task automatic sched_idle_first_order();
+    int round_left;
+    bit [15:0] done;
+    int busy_early = 0;
+    int rounds = 0;
+    int refs = 0;
+    set_refresh(int'(PHC_REF_PER_BANK), 1, 8, 4, 1, 6, 1);
+    load_refresh(int'(PHC_REF_PER_BANK), 8);
+    backpressure(0, 100);
+    done = '0;
+    fork
+      begin
+        // reads to banks 0 to 3 of pseudo-channel 0 only, enough to keep them queued
+        repeat (6000) begin
+          while (master.ar_queue.size() < 16)
+            master.queue_read(unit_burst(1'b0, 8'($urandom_range(15)), mode0_addr(
+                0, 0, $urandom_range(3), $urandom_range(32767), $urandom_range(15))));
+          @(posedge clk);
+        end
+      end
+      begin
+        repeat (6000) begin
+          @(posedge clk);
+          if (u_dut.phc_phy_row_valid[0] && u_dut.phc_phy_row_type[3:0] == PHC_ROW_REFPB) begin
+            int bank = {u_dut.phc_phy_row_bg[1:0], u_dut.phc_phy_row_ba[1:0]};
+            refs++;
+            if (bank < 4 && (~done[15:4]) != 12'd0) busy_early++;
+            done[bank] = 1'b1;
+            if (done == 16'hffff) begin
+              done = '0;
+              rounds++;
+            end
+          end
+        end
+      end
+    join
+    $display("idle_first_order: %0d REFpb, %0d rounds, %0d busy banks before an idle one", refs,
+             rounds, busy_early);
+    check(rounds >= 2, $sformatf("only %0d refresh rounds seen", rounds));
+    check(busy_early == 0, $sformatf(
+          "%0d REFpb went to a bank with queued reads while idle banks remained", busy_early));
+    wait_idle();
+  endtask
+
   task automatic sched_tests(string name, output bit found);
     found = 1'b1;
     case (name)
       "ref_rowhit_hold": test_ref_rowhit_hold();
+      "idle_first_order": sched_idle_first_order();
       "ref_temp_mid_window": test_ref_temp_mid_window();
       "wtr_after_refresh": test_wtr_after_refresh();
       "write_b_readback_minbatch": test_write_b_readback_minbatch();
