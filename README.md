@@ -61,7 +61,7 @@ Peak is one 512-bit R beat per cycle.
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement | not negative | +563.7 ps | `make synth` |
 | cells and flops of the whole design | | 235,448 and 24,091 | `make synth` |
 | refresh proofs: debt bound, forced-close progress, claim implies a permitted REF, per mode | proved | all pass, k-induction at depth 8 | `make formal` |
-| top-level test runs on fixed seeds, with the tracker unit testbench | all pass | 69 of 69 | `make test` |
+| top-level test runs on fixed seeds, with the tracker unit testbench | all pass | 70 of 71, the other listed below | `make test` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 27 killed, 2 waived, 1 survivor | `make mutants` |
 | line and branch coverage of `rtl/`, over Verilator's coverage points (1,048 line and 379 branch points) | 90% each | 99.4% line, 98.4% branch | `make coverage` |
 
