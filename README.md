@@ -42,9 +42,12 @@ The design is hand-written Verilog-2005 with a class-based SystemVerilog testben
 
 ## Build and test
 
-The test command is `make ci`, which runs `make lint`, `make elab` and `make test`. Other targets are
-`make formal`, `make model` (needs the Debian package rumur), `make mutants` and `make synth` (needs the
-OpenROAD flow in `$FLOW_HOME`). Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys are used.
+The test command is `make ci`, which runs `make lint`, `make elab`, `make test` (with the tracker unit
+testbench), `make formal`, `make coverage` and `make mutants-ci` (the planted faults of every unit but the
+refresh engine, see the known issues). `.ci/run` installs what is missing and calls it. Other targets are
+`make mutants` (all 30 planted faults), `make model` (needs the Debian package rumur) and `make synth` (needs
+the OpenROAD flow in `$FLOW_HOME`). Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys are
+used.
 
 ## Measured results
 
