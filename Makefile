@@ -28,7 +28,7 @@ lint:
 
 tb: $(TB_BIN)
 
-$(TB_BIN): $(shell find rtl dv/tb dv/checkers -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.f')
+$(TB_BIN): $(shell find rtl dv/tb dv/checkers sw -name '*.v' -o -name '*.sv' -o -name '*.svh' -o -name '*.vh' -o -name '*.f' -o -name '*.c' -o -name '*.h')
 	mkdir -p $(BUILD)/dv/obj
 	$(VERILATOR) --cc --exe --main --timing --assert -Wall -Wno-fatal -Irtl/include -f $(RTL_F) $(TB_F) \
 	  --top-module phc_tb_top -Mdir $(BUILD)/dv/obj -o phc_tb > $(BUILD)/dv_build.log 2>&1 \
