@@ -111,9 +111,9 @@ Each line is a missed target, a weakness or an item not yet built, with its reas
   changes the order only when a scheduler row command competes in the same cycle, which auto-precharge
   makes rare. The refresh engine's faults stay out of the `ci` target until a test with a saturated row
   bus catches it; `make mutants` runs all 30.
-- The new test `idle_first_order` fails (listed in `dv/known_issues.list`): once per run a bank with queued
-  reads was refreshed while idle banks remained in the round. It is not yet known whether the stimulus or
-  the bank choice is at fault.
+- The new test `idle_first_order` fails (listed in `dv/known_issues.list`). The one REFpb it flags went to a
+  bank that had no queued read at that cycle, which the specification allows, so the test's expectation is
+  too strict: its stimulus does not keep every busy bank queued. It must track queued reads from the ports.
 - Two planted faults are waived: a wrong bank-busy mask for the idle-first refresh choice, and a wrong
   batch count that ends batches early. Both cost bandwidth without a wrong command or data, and the
   directed tests that would catch them (idle-first order against queued banks, minimum batch length on the
