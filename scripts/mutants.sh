@@ -40,7 +40,7 @@ export -f one
 
 grep -v '^#' "$table" | tail -n +2 | awk -F'\t' -v units="$units" \
   'BEGIN {n = split(units, u, " "); for (i = 1; i <= n; i++) want[u[i]] = 1}
-   (n == 0 || ($2 in want)) {print $1, $2, $8}' \
+   (n == 0 || ($2 in want)) {split($8, test, " "); print $1, $2, test[1]}' \
   | xargs -P "$jobs" -n 3 bash -c 'one "$3" "$4" "$5" "$0" "$1" "$2"' "$root" "$out" "$table" \
   | sort -n > "$out/results.txt"
 
