@@ -174,7 +174,7 @@ A second review of the plan worked six further cases by reading alone. Each was 
 Findings of the design work
 ---------------------------
 
-The protocol models and the tests found four further faults after the units were written. They are
+The protocol models, the tests and reading the RTL found further faults after the units were written. They are
 recorded here in the same form.
 
 .. list-table::
@@ -222,4 +222,13 @@ recorded here in the same form.
      - medium
      - The per-bank debt-bound constraint and the progress bound use max(tRREFD, tRRD_S).
      - ``timing_boundary``; proofs progress_pb and debt_pb (``make formal``)
+     - passes
+   * - D6
+     - The queues compared 13-bit time stamps, so an entry queued for 8,192 cycles or more looked young
+       again and lost its promotion, and entries more than 4,096 cycles apart were ordered wrongly. A chain
+       of row misses with the slowest legal row cycle keeps a read queued that long.
+     - medium
+     - Each queue counts its entries that have waited 4,096 cycles or more, which are always the first
+       ones. Such an entry is past every age cap and older than any entry that is not.
+     - ``age_wrap``; age-flag assertions against the true age in the scheduler checker
      - passes

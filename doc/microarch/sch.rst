@@ -11,7 +11,17 @@ Queues
 
 Each queue is a collapsing shift queue with entry 0 the oldest. A column issue removes its entry and the
 younger entries shift down, and an insert goes to the first free entry after the shift. An entry holds bank,
-row, column, slot, a row-hit flag, a link with the write slot it waits for, and a 13-bit time stamp.
+row, column, slot, a row-hit flag, a link with the write slot it waits for, and a 13-bit time stamp taken
+from a free-running count.
+
+Stamp differences are exact while entries are less than 4,096 cycles apart. Because the queue is in age
+order, the entries that have waited 4,096 cycles or more are always the first ones, and each queue keeps
+their number (``phc_sch_q_old_count_q``). The first younger entry is compared with the count once per
+cycle and joins the old ones when its age reaches 4,096. An old head is always past the age cap, whose
+largest value is 4,095. An entry counts as older than the other queue's head when it is old and that head
+is not, or, when neither is old, by the sign of the 13-bit stamp difference. Between two old entries
+neither counts as older, which only lets a promoted head precharge without waiting for the other one's
+hit. The count costs 7 flops in the read queue and 6 in the write queue.
 
 An inserted entry takes its row-hit flag from the bank state after the commands of its own cycle, counting
 RDA and WRA as closing the bank and an ACT in the same cycle as opening it. Queued flags are updated one
@@ -63,5 +73,4 @@ Known limits
 ------------
 
 One insert per cycle is accepted, and the bound checker asserts that a read unit and a write unit never
-arrive together. The front end alternates between its read and write paths to keep this. The time stamps are 13 bits, so age
-comparisons are correct for entries less than 4,096 cycles apart and for waits below 8,192 cycles.
+arrive together. The front end alternates between its read and write paths to keep this.

@@ -242,6 +242,8 @@ module phc_sch (
   wire [PHC_BANK_W-1:0] phc_sch_wq_head_bank_q;
   wire [TS_W-1:0] phc_sch_rq_head_ts_q;
   wire [TS_W-1:0] phc_sch_wq_head_ts_q;
+  wire phc_sch_rq_head_old;
+  wire phc_sch_wq_head_old;
   wire phc_sch_rq_over_q;
   wire phc_sch_wq_over_q;
   wire [PHC_NUM_BANK-1:0] phc_sch_rq_older_hit_q;
@@ -443,6 +445,7 @@ module phc_sch (
       .phc_sch_q_search_col(phc_sch_ins_col),
       .phc_sch_q_older_ts(phc_sch_wq_head_ts_q),
       .phc_sch_q_other_older_hit(phc_sch_wq_older_hit_q),
+      .phc_sch_q_other_old(phc_sch_wq_head_old),
       .phc_sch_q_age_cap(phc_sch_age_cap),
       .phc_sch_q_claim(phc_ref_claim),
       .phc_sch_q_force(phc_ref_force),
@@ -465,6 +468,7 @@ module phc_sch (
       .phc_sch_q_head_bank_q(phc_sch_rq_head_bank_q),
       .phc_sch_q_head_link(phc_sch_rq_head_link),
       .phc_sch_q_head_ts_q(phc_sch_rq_head_ts_q),
+      .phc_sch_q_head_old(phc_sch_rq_head_old),
       .phc_sch_q_over_q(phc_sch_rq_over_q),
       .phc_sch_q_older_hit_q(phc_sch_rq_older_hit_q),
       .phc_sch_q_search_hit(phc_sch_rq_search_hit),
@@ -514,6 +518,7 @@ module phc_sch (
       .phc_sch_q_search_col(phc_sch_ins_col),
       .phc_sch_q_older_ts(phc_sch_rq_head_ts_q),
       .phc_sch_q_other_older_hit(phc_sch_rq_older_hit_q),
+      .phc_sch_q_other_old(phc_sch_rq_head_old),
       .phc_sch_q_age_cap(phc_sch_age_cap),
       .phc_sch_q_claim(phc_ref_claim),
       .phc_sch_q_force(phc_ref_force),
@@ -536,6 +541,7 @@ module phc_sch (
       .phc_sch_q_head_bank_q(phc_sch_wq_head_bank_q),
       .phc_sch_q_head_link(phc_sch_wq_head_link),
       .phc_sch_q_head_ts_q(phc_sch_wq_head_ts_q),
+      .phc_sch_q_head_old(phc_sch_wq_head_old),
       .phc_sch_q_over_q(phc_sch_wq_over_q),
       .phc_sch_q_older_hit_q(phc_sch_wq_older_hit_q),
       .phc_sch_q_search_hit(phc_sch_wq_search_hit),

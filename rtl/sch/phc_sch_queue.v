@@ -35,6 +35,7 @@ module phc_sch_queue #(
     phc_sch_q_search_col,
     phc_sch_q_older_ts,
     phc_sch_q_other_older_hit,
+    phc_sch_q_other_old,
     phc_sch_q_age_cap,
     phc_sch_q_claim,
     phc_sch_q_force,
@@ -57,6 +58,7 @@ module phc_sch_queue #(
     phc_sch_q_head_bank_q,
     phc_sch_q_head_link,
     phc_sch_q_head_ts_q,
+    phc_sch_q_head_old,
     phc_sch_q_over_q,
     phc_sch_q_older_hit_q,
     phc_sch_q_search_hit,
@@ -77,6 +79,8 @@ module phc_sch_queue #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [PHC_NUM_BANK-1:0] BANK_ONE = {{(PHC_NUM_BANK - 1) {1'b0}}, 1'b1};
+  // age from which stamp differences could alias, above every age cap
+  localparam [TS_W-1:0] OLD_AGE = {1'b1, {(TS_W - 1) {1'b0}}};
 
   input wire clk;
   input wire rst_n;
@@ -112,6 +116,7 @@ module phc_sch_queue #(
   input wire [PHC_COL_W-1:0] phc_sch_q_search_col;
   input wire [TS_W-1:0] phc_sch_q_older_ts;
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_other_older_hit;
+  input wire phc_sch_q_other_old;
   input wire [PHC_C_AGE_CAP_W-1:0] phc_sch_q_age_cap;
 
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_claim;
@@ -138,6 +143,7 @@ module phc_sch_queue #(
   output wire [PHC_BANK_W-1:0] phc_sch_q_head_bank_q;
   output wire phc_sch_q_head_link;
   output wire [TS_W-1:0] phc_sch_q_head_ts_q;
+  output wire phc_sch_q_head_old;
   output reg phc_sch_q_over_q;
   output reg [PHC_NUM_BANK-1:0] phc_sch_q_older_hit_q;
 
@@ -174,6 +180,9 @@ module phc_sch_queue #(
   wire [DEPTH-1:0] phc_sch_q_match;
   wire [DEPTH-1:0] phc_sch_q_older;
   wire [DEPTH-1:0] phc_sch_q_ap;
+  wire [DEPTH-1:0] phc_sch_q_old;
+  wire [DEPTH-1:0] phc_sch_q_old_next;
+  reg [CNT_W-1:0] phc_sch_q_old_count_q;
   wire [DEPTH*PHC_NUM_BANK-1:0] phc_sch_q_bank_hot;
 
   genvar j;
@@ -183,6 +192,10 @@ module phc_sch_queue #(
       wire [PHC_ROW_W-1:0] phc_sch_q_ent_row = phc_sch_q_row_q[j*PHC_ROW_W+:PHC_ROW_W];
       wire [TS_W-1:0] phc_sch_q_ent_age_diff = phc_sch_q_ts_q[j*TS_W+:TS_W] - phc_sch_q_older_ts;
       wire phc_sch_q_ent_promo_block;
+
+      // entries are in age order, so the old ones are the first old_count_q
+      assign phc_sch_q_old[j] = phc_sch_q_old_count_q > j;
+      assign phc_sch_q_old_next[j] = phc_sch_q_old_count_q == j;
 
       assign phc_sch_q_bank_hot[j*PHC_NUM_BANK+:PHC_NUM_BANK] = BANK_ONE << phc_sch_q_ent_bank;
       assign phc_sch_q_flag_upd[j] =
@@ -240,7 +253,9 @@ module phc_sch_queue #(
           phc_sch_q_ent_bank == phc_sch_q_search_bank &&
           phc_sch_q_ent_row == phc_sch_q_search_row &&
           phc_sch_q_col_q[j*PHC_COL_W+:PHC_COL_W] == phc_sch_q_search_col;
-      assign phc_sch_q_older[j] = phc_sch_q_ent_age_diff[TS_W-1];
+      // among entries that are both old, neither counts as older
+      assign phc_sch_q_older[j] = !phc_sch_q_other_old &&
+          (phc_sch_q_old[j] || phc_sch_q_ent_age_diff[TS_W-1]);
     end
   endgenerate
 
@@ -355,6 +370,7 @@ module phc_sch_queue #(
   assign phc_sch_q_head_bank_q = phc_sch_q_bank_q[0+:PHC_BANK_W];
   assign phc_sch_q_head_link = phc_sch_q_valid_q[0] && phc_sch_q_link_q[0];
   assign phc_sch_q_head_ts_q = phc_sch_q_ts_q[0+:TS_W];
+  assign phc_sch_q_head_old = phc_sch_q_old[0];
   assign phc_sch_q_search_hit = |phc_sch_q_match;
   assign phc_sch_q_progress = |(phc_sch_q_valid_q & ~phc_sch_q_blocked);
 
@@ -390,10 +406,32 @@ module phc_sch_queue #(
   // head age against the cap, for the head of the next cycle
   wire [TS_W-1:0] phc_sch_q_age0 = phc_sch_q_now - phc_sch_q_ts_q[0+:TS_W];
   wire [TS_W-1:0] phc_sch_q_age1 = phc_sch_q_now - phc_sch_q_ts_q[TS_W+:TS_W];
-  wire phc_sch_q_over0 = phc_sch_q_valid_q[0] &&
-      phc_sch_q_age0 >= {{(TS_W - PHC_C_AGE_CAP_W) {1'b0}}, phc_sch_q_age_cap};
-  wire phc_sch_q_over1 = phc_sch_q_valid_q[1] &&
-      phc_sch_q_age1 >= {{(TS_W - PHC_C_AGE_CAP_W) {1'b0}}, phc_sch_q_age_cap};
+  wire phc_sch_q_over0 = phc_sch_q_valid_q[0] && (phc_sch_q_old[0] ||
+      phc_sch_q_age0 >= {{(TS_W - PHC_C_AGE_CAP_W) {1'b0}}, phc_sch_q_age_cap});
+  wire phc_sch_q_over1 = phc_sch_q_valid_q[1] && (phc_sch_q_old[1] ||
+      phc_sch_q_age1 >= {{(TS_W - PHC_C_AGE_CAP_W) {1'b0}}, phc_sch_q_age_cap});
+
+  // old entries, counted from the head
+  reg [TS_W-1:0] phc_sch_q_next_ts;
+  reg phc_sch_q_next_valid;
+  integer n;
+  always @(*) begin
+    phc_sch_q_next_ts = {TS_W{1'b0}};
+    phc_sch_q_next_valid = 1'b0;
+    for (n = 0; n < DEPTH; n = n + 1) begin
+      phc_sch_q_next_ts = phc_sch_q_next_ts |
+          ({TS_W{phc_sch_q_old_next[n]}} & phc_sch_q_ts_q[n*TS_W+:TS_W]);
+      phc_sch_q_next_valid = phc_sch_q_next_valid | (phc_sch_q_old_next[n] & phc_sch_q_valid_q[n]);
+    end
+  end
+
+  // the first young entry is old from the next cycle on
+  wire phc_sch_q_turns_old = phc_sch_q_next_valid &&
+      phc_sch_q_now - phc_sch_q_next_ts == OLD_AGE - 1'b1 &&
+      !(|(phc_sch_q_remove_oh & phc_sch_q_old_next));
+  wire phc_sch_q_old_removed = |(phc_sch_q_remove_oh & phc_sch_q_old);
+  wire [CNT_W-1:0] phc_sch_q_old_count_d = phc_sch_q_old_count_q +
+      {{(CNT_W - 1) {1'b0}}, phc_sch_q_turns_old} - {{(CNT_W - 1) {1'b0}}, phc_sch_q_old_removed};
 
   integer e, f;
 
@@ -403,10 +441,12 @@ module phc_sch_queue #(
       phc_sch_q_flag_q <= {DEPTH{1'b0}};
       phc_sch_q_link_q <= {DEPTH{1'b0}};
       phc_sch_q_count_q <= {CNT_W{1'b0}};
+      phc_sch_q_old_count_q <= {CNT_W{1'b0}};
       phc_sch_q_over_q <= 1'b0;
       phc_sch_q_older_hit_q <= {PHC_NUM_BANK{1'b0}};
     end else begin
       phc_sch_q_count_q <= phc_sch_q_count_d;
+      phc_sch_q_old_count_q <= phc_sch_q_old_count_d;
       phc_sch_q_over_q <= phc_sch_q_remove_oh[0] ? phc_sch_q_over1 : phc_sch_q_over0;
       phc_sch_q_older_hit_q <= phc_sch_q_older_hit_d;
       for (e = 0; e < DEPTH; e = e + 1) begin
