@@ -232,3 +232,11 @@ recorded here in the same form.
        ones. Such an entry is past every age cap and older than any entry that is not.
      - ``age_wrap``; age-flag assertions against the true age in the scheduler checker
      - passes
+   * - D7
+     - The scheduler checker bounded the wait of a read past the age cap by a fixed 1,024 cycles that were
+       not derived from anything, and it did not count cycles with a refresh claim or a hold.
+     - low
+     - The wait bound of the oldest read and of the oldest write is derived in the specification from
+       the active table and configuration, and the checker asserts it on every cycle.
+     - every top-level test, through the scheduler checker
+     - passes

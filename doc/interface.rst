@@ -655,6 +655,78 @@ clock-change handshake separate them. After SRX only tXS binds, counted in
 cycles of the table loaded during self-refresh.
 
 
+Scheduling
+----------
+
+Each pseudo-channel keeps its units in a read queue of 64 and a write queue of 32 and serves them in
+batches, either reads or writes. In a batch, the column command goes to the oldest unit of the batch
+whose row is open and whose timing allows it, and units in a bank group other than that of the last column
+command go first. The row command goes to the oldest unit that needs one. The batch turns to writes at the
+high watermark (SCH_WM.HIGH) and back to reads at the low watermark (SCH_WM.LOW), in both cases after at
+least MIN_BATCH column commands. It turns at once when its queue is empty, when none of its units can
+progress by time alone, or when the oldest read waits for a queued write to the same unit.
+
+Age cap
+~~~~~~~
+
+The age of a queued unit counts the cycles since it entered its queue, at any length of wait. Once the
+oldest unit of a queue has an age of at least SCH_AGE.CAP:
+
+* no younger unit of that queue takes a column command to its bank,
+* its precharge waits only for row hits of the other queue that entered before it,
+* the batch turns to its queue after at least MIN_BATCH column commands.
+
+For the precharge rule, of two units that have both waited 4,096 cycles or more, neither counts as having
+entered first.
+
+Wait bound
+~~~~~~~~~~
+
+The wait of the oldest read past the age cap runs from the first cycle its age is at least SCH_AGE.CAP to
+the cycle of its column command, and likewise for the oldest write. Cycles in which the issued-read FIFO
+of the pseudo-channel is full are not counted, because they wait for the AXI R channel. With every value
+from the active table and configuration, the terms are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Term
+     - Value
+   * - close
+     - max(tRAS, tRTP, WL + 2 + tWR)
+   * - miss_RD
+     - close + max(tRP, tRC) + max(tRRD_L, tFAW) + tRCDRD
+   * - miss_WR
+     - close + max(tRP, tRC) + max(tRRD_L, tFAW) + tRCDWR
+   * - claim
+     - REFWAIT + close + tRP + max(tRREFD, tRRD_S) + tRFCab in all-bank mode, tRFCpb otherwise
+   * - exit
+     - tPD + tXP + 4
+
+The waits are at most
+
+* read: MIN_BATCH × (miss_RD + miss_WR) + tRTW + WL + 2 + tWTR_L + 32 × (tCCD_L + tCCD_S) + miss_RD +
+  exit + 4 + n × claim,
+* write: MIN_BATCH × (miss_RD + miss_WR) + tRTW + WL + 2 + tWTR_L + 64 × (tCCD_L + tCCD_S) + miss_WR +
+  exit + 4 + n × claim,
+
+where n is the number of refresh claims that start during the wait, a claim already running at its start
+included. The terms are, in order: the rest of a batch of its own queue and one batch of the other queue,
+with one row miss per column, both turnarounds, the row hits of the other queue that entered first (one
+full queue of them to one bank, each of which may follow a younger column command in another bank group),
+the unit's own row miss, one power-down exit, four cycles of registered decisions, and each claim with its
+forced close.
+
+The bound counts one batch of the other queue. It holds when at most MIN_BATCH units of the other queue
+that entered first hit the unit's bank, and when its own batch, once it has turned back, lasts until the
+unit's column command. Traffic that breaks either condition, for example a steady stream of younger units
+of its own queue to other banks while the other queue stays at its high watermark, can turn the batch
+again first, and each further pair of batches adds MIN_BATCH × (miss_RD + miss_WR) and both turnarounds.
+With MIN_BATCH below 2 a younger unit in another bank group can take every column command of a batch, and
+no bound is given.
+
+
 Refresh
 -------
 
@@ -1106,7 +1178,7 @@ Configuration
      - Any
      - Device reset hold in cycles of point 0
 
-The scheduler behaviour these fields control is described in the Scheduler microarchitecture note.
+The scheduler behaviour these fields control is given in `Scheduling`_.
 
 Timing tables
 ~~~~~~~~~~~~~

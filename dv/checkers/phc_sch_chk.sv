@@ -1,6 +1,4 @@
-module phc_sch_chk #(
-    parameter int PROMOTE_LIMIT = 1024
-) (
+module phc_sch_chk (
     clk,
     rst_n,
     phc_fe_rq_valid,
@@ -45,17 +43,22 @@ module phc_sch_chk #(
     phc_sch_rq_count_q,
     phc_sch_wq_count_q,
     phc_sch_rq_over_q,
-    phc_sch_batch_q,
+    phc_sch_wq_over_q,
+    phc_fpu_cfg,
+    phc_fpu_tbl,
+    phc_rrp_irf_ready,
     phc_chk_wq_valid_vec,
     phc_chk_wq_bank_vec,
     phc_chk_wq_row_vec,
     phc_chk_wq_col_vec,
     phc_chk_wq_slot_vec,
-    phc_chk_rq_head_slot
+    phc_chk_rq_head_slot,
+    phc_chk_wq_head_slot
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "phc_defs.vh"
+  `include "phc_table.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input logic clk;
@@ -102,13 +105,20 @@ module phc_sch_chk #(
   input logic [PHC_RSLOT_W:0] phc_sch_rq_count_q;
   input logic [PHC_WSLOT_W:0] phc_sch_wq_count_q;
   input logic phc_sch_rq_over_q;
-  input logic phc_sch_batch_q;
+  input logic phc_sch_wq_over_q;
+  // only the scheduler fields are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [PHC_CFG_W-1:0] phc_fpu_cfg;
+  input logic [PHC_TBL_W-1:0] phc_fpu_tbl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic phc_rrp_irf_ready;
   input logic [PHC_WQ_DEPTH-1:0] phc_chk_wq_valid_vec;
   input logic [PHC_WQ_DEPTH*PHC_BANK_W-1:0] phc_chk_wq_bank_vec;
   input logic [PHC_WQ_DEPTH*PHC_ROW_W-1:0] phc_chk_wq_row_vec;
   input logic [PHC_WQ_DEPTH*PHC_COL_W-1:0] phc_chk_wq_col_vec;
   input logic [PHC_WQ_DEPTH*PHC_WSLOT_W-1:0] phc_chk_wq_slot_vec;
   input logic [PHC_RSLOT_W-1:0] phc_chk_rq_head_slot;
+  input logic [PHC_WSLOT_W-1:0] phc_chk_wq_head_slot;
 
   wire [PHC_BANK_W-1:0] phc_chk_row_bank = {phc_sch_row_bg, phc_sch_row_ba};
   wire [PHC_BANK_W-1:0] phc_chk_col_bank = {phc_sch_col_bg, phc_sch_col_ba};
@@ -188,10 +198,10 @@ module phc_sch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(phc_fe_rq_valid && phc_fe_wq_valid));
   a_rq_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_fe_rq_valid |-> phc_sch_rq_count_q < PHC_RQ_DEPTH || phc_sch_rq_col_valid);
+    phc_fe_rq_valid |-> int'(phc_sch_rq_count_q) < PHC_RQ_DEPTH || phc_sch_rq_col_valid);
   a_wq_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_fe_wq_valid |-> phc_sch_wq_count_q < PHC_WQ_DEPTH || phc_sch_wq_col_valid);
+    phc_fe_wq_valid |-> int'(phc_sch_wq_count_q) < PHC_WQ_DEPTH || phc_sch_wq_col_valid);
   a_rq_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
     phc_sch_rq_col_valid |-> phc_sch_rq_count_q != '0);
@@ -200,7 +210,7 @@ module phc_sch_chk #(
     phc_sch_wq_col_valid |-> phc_sch_wq_count_q != '0);
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_sch_rq_count_q <= PHC_RQ_DEPTH && phc_sch_wq_count_q <= PHC_WQ_DEPTH);
+    int'(phc_sch_rq_count_q) <= PHC_RQ_DEPTH && int'(phc_sch_wq_count_q) <= PHC_WQ_DEPTH);
 
   // reference links: youngest matching queued write that is not issuing now
   logic [PHC_RQ_DEPTH-1:0] phc_chk_rd_wait_q;
@@ -261,27 +271,184 @@ module phc_sch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     phc_sch_wq_col_valid |-> !phc_chk_wr_wait_q[phc_sch_wq_col_slot]);
 
-  // a read past the age cap is served within a bounded number of cycles in which neither the
-  // power unit holds the scheduler nor refresh claims a bank
-  logic [15:0] phc_chk_over_cycles_q;
-  logic [PHC_RSLOT_W-1:0] phc_chk_head_slot_q;
+  // the head's age flag against its true age, at any age
+  // The flag of cycle T + 1 is the age of that cycle's head in cycle T against the cap of cycle T.
+  longint phc_chk_cycle_q;
+  longint phc_chk_rd_ins_q[PHC_RQ_DEPTH];
+  longint phc_chk_wr_ins_q[PHC_WQ_DEPTH];
+  logic [PHC_C_AGE_CAP_W-1:0] phc_chk_cap_q;
+  logic phc_chk_age_armed_q;
+  wire [PHC_C_AGE_CAP_W-1:0] phc_chk_cap = phc_fpu_cfg[PHC_C_AGE_CAP_LSB+:PHC_C_AGE_CAP_W];
+  longint phc_chk_rd_age;
+  longint phc_chk_wr_age;
+  assign phc_chk_rd_age = phc_chk_cycle_q - 1 - phc_chk_rd_ins_q[phc_chk_rq_head_slot];
+  assign phc_chk_wr_age = phc_chk_cycle_q - 1 - phc_chk_wr_ins_q[phc_chk_wq_head_slot];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phc_chk_over_cycles_q <= '0;
-      phc_chk_head_slot_q   <= '0;
+      phc_chk_cycle_q <= 0;
+      phc_chk_age_armed_q <= 1'b0;
     end else begin
-      phc_chk_head_slot_q <= phc_chk_rq_head_slot;
-      if (!phc_sch_rq_over_q || phc_chk_rq_head_slot != phc_chk_head_slot_q ||
-          phc_sch_rq_count_q == '0)
-        phc_chk_over_cycles_q <= '0;
-      else if (phc_fpu_sch_hold || phc_ref_claim != '0)
-        phc_chk_over_cycles_q <= phc_chk_over_cycles_q;
-      else if (phc_chk_over_cycles_q != '1) phc_chk_over_cycles_q <= phc_chk_over_cycles_q + 1'b1;
+      phc_chk_cycle_q <= phc_chk_cycle_q + 1;
+      phc_chk_cap_q <= phc_chk_cap;
+      phc_chk_age_armed_q <= 1'b1;
+      if (phc_fe_rq_valid) phc_chk_rd_ins_q[phc_fe_rq_slot] <= phc_chk_cycle_q;
+      if (phc_fe_wq_valid) phc_chk_wr_ins_q[phc_fe_wq_slot] <= phc_chk_cycle_q;
+    end
+  end
+
+  a_rd_over_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_age_armed_q && phc_sch_rq_count_q != '0 |->
+      phc_sch_rq_over_q == (phc_chk_rd_age >= longint'(phc_chk_cap_q)));
+  a_wr_over_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_age_armed_q && phc_sch_wq_count_q != '0 |->
+      phc_sch_wq_over_q == (phc_chk_wr_age >= longint'(phc_chk_cap_q)));
+
+  // wait of the oldest read and the oldest write past the age cap, against the bound of the
+  // Scheduling section of the specification
+  function automatic int phc_chk_field(int lsb, int width);
+    return int'((phc_fpu_tbl >> lsb) & ((1 << width) - 1));
+  endfunction
+
+  function automatic int phc_chk_max(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  int phc_chk_wl;
+  int phc_chk_open;
+  int phc_chk_close;
+  int phc_chk_miss_rd;
+  int phc_chk_miss_wr;
+  int phc_chk_claim;
+  int phc_chk_pd_exit;
+  int phc_chk_min_batch;
+  int phc_chk_batches;
+  int phc_chk_hit;
+  int phc_chk_rd_base;
+  int phc_chk_wr_base;
+  always_comb begin
+    phc_chk_wl = phc_chk_field(PHC_T_WL_LSB, PHC_T_WL_W);
+    phc_chk_min_batch = int'(phc_fpu_cfg[PHC_C_MIN_BATCH_LSB+:PHC_C_MIN_BATCH_W]);
+    phc_chk_close = phc_chk_max(
+      phc_chk_max(
+        phc_chk_field(PHC_T_RAS_LSB, PHC_T_RAS_W), phc_chk_field(PHC_T_RTP_LSB, PHC_T_RTP_W)
+      ),
+      phc_chk_wl + 2 + phc_chk_field(
+        PHC_T_WR_LSB, PHC_T_WR_W)
+    );
+    phc_chk_open = phc_chk_max(phc_chk_field(PHC_T_RP_LSB, PHC_T_RP_W),
+                               phc_chk_field(PHC_T_RC_LSB, PHC_T_RC_W)) + phc_chk_max(
+        phc_chk_field(PHC_T_RRDL_LSB, PHC_T_RRDL_W), phc_chk_field(PHC_T_FAW_LSB, PHC_T_FAW_W));
+    phc_chk_miss_rd = phc_chk_close + phc_chk_open + phc_chk_field(PHC_T_RCDRD_LSB, PHC_T_RCDRD_W);
+    phc_chk_miss_wr = phc_chk_close + phc_chk_open + phc_chk_field(PHC_T_RCDWR_LSB, PHC_T_RCDWR_W);
+    phc_chk_claim = phc_chk_field(PHC_T_REFWAIT_LSB, PHC_T_REFWAIT_W) + phc_chk_close +
+        phc_chk_field(PHC_T_RP_LSB, PHC_T_RP_W) + phc_chk_max(
+        phc_chk_field(PHC_T_RREFD_LSB, PHC_T_RREFD_W), phc_chk_field(PHC_T_RRDS_LSB, PHC_T_RRDS_W))
+        + ((phc_fpu_cfg[PHC_C_REF_MODE_LSB+:PHC_C_REF_MODE_W] == PHC_REF_ALL_BANK) ? phc_chk_field(
+           PHC_T_RFCAB_LSB, PHC_T_RFCAB_W) : phc_chk_field(PHC_T_RFCPB_LSB, PHC_T_RFCPB_W));
+    phc_chk_pd_exit = phc_chk_field(PHC_T_PD_LSB, PHC_T_PD_W) +
+        phc_chk_field(PHC_T_XP_LSB, PHC_T_XP_W) + 4;
+    phc_chk_batches = phc_chk_min_batch * (phc_chk_miss_rd + phc_chk_miss_wr) +
+        phc_chk_field(PHC_T_RTW_LSB, PHC_T_RTW_W) + phc_chk_wl + 2 +
+        phc_chk_field(PHC_T_WTRL_LSB, PHC_T_WTRL_W) + phc_chk_pd_exit + 4;
+    phc_chk_hit = phc_chk_field(PHC_T_CCDL_LSB, PHC_T_CCDL_W) +
+        phc_chk_field(PHC_T_CCDS_LSB, PHC_T_CCDS_W);
+    phc_chk_rd_base = phc_chk_batches + PHC_WQ_DEPTH * phc_chk_hit + phc_chk_miss_rd;
+    phc_chk_wr_base = phc_chk_batches + PHC_RQ_DEPTH * phc_chk_hit + phc_chk_miss_wr;
+  end
+
+  // Cycles in which the issued-read FIFO is full wait on the AXI R channel and are not counted.
+  // Each refresh claim that starts during the wait adds one claim, an all-bank claim counting once.
+  wire phc_chk_claim_any = phc_ref_claim != '0;
+  logic [PHC_NUM_BANK-1:0] phc_chk_claim_q;
+  int phc_chk_rd_over_cycles_q;
+  int phc_chk_rd_claims_q;
+  int phc_chk_wr_over_cycles_q;
+  int phc_chk_wr_claims_q;
+  logic [PHC_RSLOT_W-1:0] phc_chk_rd_slot_q;
+  logic [PHC_WSLOT_W-1:0] phc_chk_wr_slot_q;
+  wire phc_chk_rd_over = phc_sch_rq_over_q && phc_sch_rq_count_q != '0;
+  wire phc_chk_wr_over = phc_sch_wq_over_q && phc_sch_wq_count_q != '0;
+  wire phc_chk_claim_new = |(phc_ref_claim & ~phc_chk_claim_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_chk_claim_q <= '0;
+      phc_chk_rd_over_cycles_q <= 0;
+      phc_chk_rd_claims_q <= 0;
+      phc_chk_wr_over_cycles_q <= 0;
+      phc_chk_wr_claims_q <= 0;
+      phc_chk_rd_slot_q <= '0;
+      phc_chk_wr_slot_q <= '0;
+    end else begin
+      phc_chk_claim_q   <= phc_ref_claim;
+      phc_chk_rd_slot_q <= phc_chk_rq_head_slot;
+      phc_chk_wr_slot_q <= phc_chk_wq_head_slot;
+      if (!phc_chk_rd_over || phc_chk_rq_head_slot != phc_chk_rd_slot_q) begin
+        phc_chk_rd_over_cycles_q <= 0;
+        phc_chk_rd_claims_q <= int'(phc_chk_claim_any);
+      end else begin
+        if (phc_rrp_irf_ready) phc_chk_rd_over_cycles_q <= phc_chk_rd_over_cycles_q + 1;
+        if (phc_chk_claim_new) phc_chk_rd_claims_q <= phc_chk_rd_claims_q + 1;
+      end
+      if (!phc_chk_wr_over || phc_chk_wq_head_slot != phc_chk_wr_slot_q) begin
+        phc_chk_wr_over_cycles_q <= 0;
+        phc_chk_wr_claims_q <= int'(phc_chk_claim_any);
+      end else begin
+        if (phc_rrp_irf_ready) phc_chk_wr_over_cycles_q <= phc_chk_wr_over_cycles_q + 1;
+        if (phc_chk_claim_new) phc_chk_wr_claims_q <= phc_chk_wr_claims_q + 1;
+      end
     end
   end
 
   a_read_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) phc_chk_over_cycles_q <= PROMOTE_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_rd_over_cycles_q <= phc_chk_rd_base + phc_chk_rd_claims_q * phc_chk_claim);
+  a_write_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_wr_over_cycles_q <= phc_chk_wr_base + phc_chk_wr_claims_q * phc_chk_claim);
+
+  // longest waits and least slack, for the test logs
+  int phc_chk_rd_slack;
+  int phc_chk_wr_slack;
+  assign phc_chk_rd_slack = phc_chk_rd_base + phc_chk_rd_claims_q * phc_chk_claim -
+      phc_chk_rd_over_cycles_q;
+  assign phc_chk_wr_slack = phc_chk_wr_base + phc_chk_wr_claims_q * phc_chk_claim -
+      phc_chk_wr_over_cycles_q;
+  int phc_chk_rd_longest;
+  int phc_chk_wr_longest;
+  int phc_chk_rd_least;
+  int phc_chk_wr_least;
+  initial begin
+    phc_chk_rd_longest = 0;
+    phc_chk_wr_longest = 0;
+    phc_chk_rd_least   = 1 << 30;
+    phc_chk_wr_least   = 1 << 30;
+  end
+  always @(posedge clk) begin
+    if (rst_n && phc_chk_rd_over_cycles_q > 0) begin
+      if (phc_chk_rd_over_cycles_q > phc_chk_rd_longest)
+        phc_chk_rd_longest <= phc_chk_rd_over_cycles_q;
+      if (phc_chk_rd_slack < phc_chk_rd_least) phc_chk_rd_least <= phc_chk_rd_slack;
+    end
+    if (rst_n && phc_chk_wr_over_cycles_q > 0) begin
+      if (phc_chk_wr_over_cycles_q > phc_chk_wr_longest)
+        phc_chk_wr_longest <= phc_chk_wr_over_cycles_q;
+      if (phc_chk_wr_slack < phc_chk_wr_least) phc_chk_wr_least <= phc_chk_wr_slack;
+    end
+  end
+
+  final
+    $display(
+        "%m: past the age cap, read wait up to %0d (least slack %0d), %s %0d (least slack %0d)",
+        phc_chk_rd_longest,
+        phc_chk_rd_least,
+        "write up to",
+        phc_chk_wr_longest,
+        phc_chk_wr_least
+    );
 
 endmodule
 
@@ -292,5 +459,6 @@ bind phc_sch phc_sch_chk u_phc_sch_chk (
     .phc_chk_wq_row_vec  (u_wq.phc_sch_q_row_q),
     .phc_chk_wq_col_vec  (u_wq.phc_sch_q_col_q),
     .phc_chk_wq_slot_vec (u_wq.phc_sch_q_slot_q),
-    .phc_chk_rq_head_slot(u_rq.phc_sch_q_slot_q[PHC_RSLOT_W-1:0])
+    .phc_chk_rq_head_slot(u_rq.phc_sch_q_slot_q[PHC_RSLOT_W-1:0]),
+    .phc_chk_wq_head_slot(u_wq.phc_sch_q_slot_q[PHC_WSLOT_W-1:0])
 );

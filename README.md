@@ -98,8 +98,10 @@ Each line is a missed target, a weakness or an item not yet built, with its reas
   branch coverage only. The one exclusion is the register file's elaboration-time functions.
 - The refresh proofs hold at small sizes only (REFWAIT up to 3, tRFCab up to 7, tREFI up to 60 cycles, tRRD_S
   up to 3) by k-induction at depth 8.
-- The scheduler checker bounds the wait of a read past the age cap by 1,024 cycles in which the scheduler is
-  neither held nor facing a refresh claim. That figure is not derived from the tables.
+- The wait bound of the oldest read and write past the age cap (specification, Scheduling) counts one
+  batch of the other queue. Traffic that keeps the batch turning before the unit's own column command,
+  or more row hits of the other queue to its bank than MIN_BATCH, can make the wait longer, and with
+  MIN_BATCH below 2 no bound is given. No test builds such traffic yet.
 - The Murphi models leave out DECERR, refresh claims, the power unit's hold, more than one bank and reset.
 - `pd_after_access` reaches the write-to-PDE spacing exactly but the read-to-PDE spacing only with four
   cycles to spare, because the idle condition waits for the issued-read FIFOs to empty.
