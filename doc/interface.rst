@@ -711,12 +711,12 @@ The waits are at most
 * write: MIN_BATCH × (miss_RD + miss_WR) + tRTW + WL + 2 + tWTR_L + 64 × (tCCD_L + tCCD_S) + miss_WR +
   exit + 4 + n × claim,
 
-where n is the number of refresh claims that start during the wait, a claim already running at its start
-included. The terms are, in order: the rest of a batch of its own queue and one batch of the other queue,
+where n is the number of REFab and REFpb commands issued during the wait plus two, one for a refresh
+running at its start and one for a claim still running at its end. The terms are, in order: the rest of a batch of its own queue and one batch of the other queue,
 with one row miss per column, both turnarounds, the row hits of the other queue that entered first (one
 full queue of them to one bank, each of which may follow a younger column command in another bank group),
-the unit's own row miss, one power-down exit, four cycles of registered decisions, and each claim with its
-forced close.
+the unit's own row miss, one power-down exit, four cycles of registered decisions, and each refresh with
+its claim and forced close. In continuous mode several refreshes can follow each other during one wait.
 
 The bound counts one batch of the other queue. It holds when at most MIN_BATCH units of the other queue
 that entered first hit the unit's bank, and when its own batch, once it has turned back, lasts until the

@@ -74,3 +74,9 @@ Known limits
 
 One insert per cycle is accepted, and the bound checker asserts that a read unit and a write unit never
 arrive together. The front end alternates between its read and write paths to keep this.
+
+A batch turns for the other queue's age cap or watermark as soon as it has its minimum of column commands,
+whether or not its own promoted head has issued. The wait bound of the specification therefore counts one
+batch of the other queue, and it is exceeded when the other queue holds more older hits to the promoted
+head's bank than MIN_BATCH, or when younger entries of the batch in other banks reach the minimum first.
+No test builds either case yet.

@@ -360,9 +360,10 @@ module phc_sch_chk (
   end
 
   // Cycles in which the issued-read FIFO is full wait on the AXI R channel and are not counted.
-  // Each refresh claim that starts during the wait adds one claim, an all-bank claim counting once.
-  wire phc_chk_claim_any = phc_ref_claim != '0;
-  logic [PHC_NUM_BANK-1:0] phc_chk_claim_q;
+  // Each REF issued during the wait adds one claim, and two more cover a refresh running at its
+  // start and a claim still running at its end.
+  wire phc_chk_ref_now = phc_sch_ref_grant &&
+      (phc_sch_row_type == PHC_ROW_REFAB || phc_sch_row_type == PHC_ROW_REFPB);
   int phc_chk_rd_over_cycles_q;
   int phc_chk_rd_claims_q;
   int phc_chk_wr_over_cycles_q;
@@ -371,11 +372,9 @@ module phc_sch_chk (
   logic [PHC_WSLOT_W-1:0] phc_chk_wr_slot_q;
   wire phc_chk_rd_over = phc_sch_rq_over_q && phc_sch_rq_count_q != '0;
   wire phc_chk_wr_over = phc_sch_wq_over_q && phc_sch_wq_count_q != '0;
-  wire phc_chk_claim_new = |(phc_ref_claim & ~phc_chk_claim_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phc_chk_claim_q <= '0;
       phc_chk_rd_over_cycles_q <= 0;
       phc_chk_rd_claims_q <= 0;
       phc_chk_wr_over_cycles_q <= 0;
@@ -383,32 +382,49 @@ module phc_sch_chk (
       phc_chk_rd_slot_q <= '0;
       phc_chk_wr_slot_q <= '0;
     end else begin
-      phc_chk_claim_q   <= phc_ref_claim;
       phc_chk_rd_slot_q <= phc_chk_rq_head_slot;
       phc_chk_wr_slot_q <= phc_chk_wq_head_slot;
       if (!phc_chk_rd_over || phc_chk_rq_head_slot != phc_chk_rd_slot_q) begin
         phc_chk_rd_over_cycles_q <= 0;
-        phc_chk_rd_claims_q <= int'(phc_chk_claim_any);
+        phc_chk_rd_claims_q <= 2;
       end else begin
         if (phc_rrp_irf_ready) phc_chk_rd_over_cycles_q <= phc_chk_rd_over_cycles_q + 1;
-        if (phc_chk_claim_new) phc_chk_rd_claims_q <= phc_chk_rd_claims_q + 1;
+        if (phc_chk_ref_now) phc_chk_rd_claims_q <= phc_chk_rd_claims_q + 1;
       end
       if (!phc_chk_wr_over || phc_chk_wq_head_slot != phc_chk_wr_slot_q) begin
         phc_chk_wr_over_cycles_q <= 0;
-        phc_chk_wr_claims_q <= int'(phc_chk_claim_any);
+        phc_chk_wr_claims_q <= 2;
       end else begin
         if (phc_rrp_irf_ready) phc_chk_wr_over_cycles_q <= phc_chk_wr_over_cycles_q + 1;
-        if (phc_chk_claim_new) phc_chk_wr_claims_q <= phc_chk_wr_claims_q + 1;
+        if (phc_chk_ref_now) phc_chk_wr_claims_q <= phc_chk_wr_claims_q + 1;
       end
     end
   end
 
   a_read_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_chk_rd_over_cycles_q <= phc_chk_rd_base + phc_chk_rd_claims_q * phc_chk_claim);
+    phc_chk_rd_over_cycles_q <= phc_chk_rd_base + phc_chk_rd_claims_q * phc_chk_claim)
+  else
+    $error(
+        "read slot %0d waited %0d cycles past the age cap, bound %0d with %0d claims of %0d",
+        phc_chk_rq_head_slot,
+        phc_chk_rd_over_cycles_q,
+        phc_chk_rd_base + phc_chk_rd_claims_q * phc_chk_claim,
+        phc_chk_rd_claims_q,
+        phc_chk_claim
+    );
   a_write_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_chk_wr_over_cycles_q <= phc_chk_wr_base + phc_chk_wr_claims_q * phc_chk_claim);
+    phc_chk_wr_over_cycles_q <= phc_chk_wr_base + phc_chk_wr_claims_q * phc_chk_claim)
+  else
+    $error(
+        "write slot %0d waited %0d cycles past the age cap, bound %0d with %0d claims of %0d",
+        phc_chk_wq_head_slot,
+        phc_chk_wr_over_cycles_q,
+        phc_chk_wr_base + phc_chk_wr_claims_q * phc_chk_claim,
+        phc_chk_wr_claims_q,
+        phc_chk_claim
+    );
 
   // longest waits and least slack, for the test logs
   int phc_chk_rd_slack;
