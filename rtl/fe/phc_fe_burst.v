@@ -1,4 +1,6 @@
-module phc_fe_burst (
+module phc_fe_burst #(
+    parameter integer ID_W = 8
+) (
     clk,
     rst_n,
     phc_fe_burst_mask_pc,
@@ -29,13 +31,13 @@ module phc_fe_burst (
   localparam integer PTR_W = 2;
   localparam integer OFS_W = PHC_MEM_TOP_BIT;
   localparam integer WRAP_LEN_W = 4;
-  localparam integer ENTRY_W = PHC_ID_W + OFS_W + PHC_LEN_W + 3 + 2 + 1;
+  localparam integer ENTRY_W = ID_W + OFS_W + PHC_LEN_W + 3 + 2 + 1;
 
   input wire clk;
   input wire rst_n;
   input wire [PHC_ROW_W-1:0] phc_fe_burst_mask_pc;
   input wire phc_fe_burst_push;
-  input wire [PHC_ID_W-1:0] phc_fe_burst_push_id;
+  input wire [ID_W-1:0] phc_fe_burst_push_id;
   input wire [PHC_ADDR_W-1:0] phc_fe_burst_push_addr;
   input wire [PHC_LEN_W-1:0] phc_fe_burst_push_len;
   input wire [2:0] phc_fe_burst_push_size;
@@ -43,7 +45,7 @@ module phc_fe_burst (
   output wire phc_fe_burst_full;
   input wire phc_fe_burst_step;
   output wire phc_fe_burst_valid;
-  output wire [PHC_ID_W-1:0] phc_fe_burst_id;
+  output wire [ID_W-1:0] phc_fe_burst_id;
   output wire [PHC_UNIT_ADDR_W-1:0] phc_fe_burst_unit;
   output wire phc_fe_burst_pc;
   output wire phc_fe_burst_err;
@@ -86,7 +88,7 @@ module phc_fe_burst (
       .phc_fifo_count    (phc_fe_burst_count)
   );
 
-  wire [PHC_ID_W-1:0] phc_fe_burst_head_id;
+  wire [ID_W-1:0] phc_fe_burst_head_id;
   wire [OFS_W-1:0] phc_fe_burst_head_addr;
   wire [PHC_LEN_W-1:0] phc_fe_burst_head_len;
   wire [2:0] phc_fe_burst_head_size;
@@ -102,7 +104,7 @@ module phc_fe_burst (
 
   // generator state
   reg phc_fe_burst_active_q;
-  reg [PHC_ID_W-1:0] phc_fe_burst_id_q;
+  reg [ID_W-1:0] phc_fe_burst_id_q;
   reg [OFS_W-1:0] phc_fe_burst_addr_q;
   reg [PHC_LEN_W-1:0] phc_fe_burst_rem_q;
   reg [WRAP_LEN_W-1:0] phc_fe_burst_len_q;
@@ -112,7 +114,7 @@ module phc_fe_burst (
   reg phc_fe_burst_pc_q;
 
   // current beat, from the generator or the fifo head
-  wire [PHC_ID_W-1:0] phc_fe_burst_cur_id;
+  wire [ID_W-1:0] phc_fe_burst_cur_id;
   wire [OFS_W-1:0] phc_fe_burst_cur_addr;
   wire [PHC_LEN_W-1:0] phc_fe_burst_cur_rem;
   wire [WRAP_LEN_W-1:0] phc_fe_burst_cur_len;
@@ -175,7 +177,7 @@ module phc_fe_burst (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phc_fe_burst_active_q <= 1'b0;
-      phc_fe_burst_id_q <= {PHC_ID_W{1'b0}};
+      phc_fe_burst_id_q <= {ID_W{1'b0}};
       phc_fe_burst_addr_q <= {OFS_W{1'b0}};
       phc_fe_burst_rem_q <= {PHC_LEN_W{1'b0}};
       phc_fe_burst_len_q <= {WRAP_LEN_W{1'b0}};

@@ -1,4 +1,12 @@
-module phc_fe_wr (
+module phc_fe_wr #(
+    parameter integer ID_W     = 8,
+    parameter integer DATA_W   = 512,
+    parameter integer STRB_W   = 64,
+    parameter integer WQ_DEPTH = 32,
+    parameter integer WSLOT_W  = 5,
+    parameter integer B_DEPTH  = 16,
+    parameter integer B_PTR_W  = 4
+) (
     clk,
     rst_n,
     phc_fe_wr_enable,
@@ -42,9 +50,7 @@ module phc_fe_wr (
   `include "phc_table.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer B_DEPTH = 16;
-  localparam integer B_PTR_W = 4;
-  localparam integer WDB_W = PHC_AXI_DATA_W + PHC_AXI_STRB_W;
+  localparam integer WDB_W = DATA_W + STRB_W;
 
   input wire clk;
   input wire rst_n;
@@ -54,7 +60,7 @@ module phc_fe_wr (
   input wire phc_fe_wr_map_mode;
   input wire [PHC_C_HASH_W-1:0] phc_fe_wr_hash;
 
-  input wire [PHC_ID_W-1:0] phc_axi_awid;
+  input wire [ID_W-1:0] phc_axi_awid;
   input wire [PHC_ADDR_W-1:0] phc_axi_awaddr;
   input wire [PHC_LEN_W-1:0] phc_axi_awlen;
   input wire [2:0] phc_axi_awsize;
@@ -62,12 +68,12 @@ module phc_fe_wr (
   input wire phc_axi_awvalid;
   output wire phc_axi_awready;
 
-  input wire [PHC_AXI_DATA_W-1:0] phc_axi_wdata;
-  input wire [PHC_AXI_STRB_W-1:0] phc_axi_wstrb;
+  input wire [DATA_W-1:0] phc_axi_wdata;
+  input wire [STRB_W-1:0] phc_axi_wstrb;
   input wire phc_axi_wvalid;
   output wire phc_axi_wready;
 
-  output wire [PHC_ID_W-1:0] phc_axi_bid;
+  output wire [ID_W-1:0] phc_axi_bid;
   output wire [1:0] phc_axi_bresp;
   output wire phc_axi_bvalid;
   input wire phc_axi_bready;
@@ -77,12 +83,12 @@ module phc_fe_wr (
   output wire [PHC_NUM_PC*PHC_BA_W-1:0] phc_fe_wq_ba;
   output wire [PHC_NUM_PC*PHC_ROW_W-1:0] phc_fe_wq_row;
   output wire [PHC_NUM_PC*PHC_COL_W-1:0] phc_fe_wq_col;
-  output wire [PHC_NUM_PC*PHC_WSLOT_W-1:0] phc_fe_wq_slot;
+  output wire [PHC_NUM_PC*WSLOT_W-1:0] phc_fe_wq_slot;
 
   input wire [PHC_NUM_PC-1:0] phc_sch_wdb_rd_en;
-  input wire [PHC_NUM_PC*PHC_WSLOT_W-1:0] phc_sch_wdb_rd_slot;
-  output wire [PHC_NUM_PC*PHC_AXI_DATA_W-1:0] phc_fe_wdb_rd_data;
-  output wire [PHC_NUM_PC*PHC_AXI_STRB_W-1:0] phc_fe_wdb_rd_strb;
+  input wire [PHC_NUM_PC*WSLOT_W-1:0] phc_sch_wdb_rd_slot;
+  output wire [PHC_NUM_PC*DATA_W-1:0] phc_fe_wdb_rd_data;
+  output wire [PHC_NUM_PC*STRB_W-1:0] phc_fe_wdb_rd_strb;
 
   output wire phc_fe_wr_decerr;
   output wire phc_fe_wr_busy;
@@ -92,7 +98,7 @@ module phc_fe_wr (
   wire phc_fe_wr_aw_full;
   wire phc_fe_wr_aw_accept;
   wire phc_fe_wr_beat_valid;
-  wire [PHC_ID_W-1:0] phc_fe_wr_beat_id;
+  wire [ID_W-1:0] phc_fe_wr_beat_id;
   wire [PHC_UNIT_ADDR_W-1:0] phc_fe_wr_beat_unit;
   wire phc_fe_wr_beat_pc;
   wire phc_fe_wr_beat_err;
@@ -111,7 +117,9 @@ module phc_fe_wr (
       (phc_fe_wr_outstanding_q != B_DEPTH[B_PTR_W:0]);
   assign phc_fe_wr_aw_accept = phc_axi_awvalid & phc_axi_awready;
 
-  phc_fe_burst u_burst (
+  phc_fe_burst #(
+      .ID_W(ID_W)
+  ) u_burst (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .phc_fe_burst_mask_pc  (phc_fe_wr_hash[PHC_H_PC*PHC_ROW_W+:PHC_ROW_W]),
@@ -135,11 +143,10 @@ module phc_fe_wr (
 
   // write data buffer slots and rams
   wire [PHC_NUM_PC-1:0] phc_fe_wr_slot_avail;
-  wire [PHC_NUM_PC*PHC_WSLOT_W-1:0] phc_fe_wr_slot_next;
+  wire [PHC_NUM_PC*WSLOT_W-1:0] phc_fe_wr_slot_next;
   wire [PHC_NUM_PC-1:0] phc_fe_wr_slot_take;
   wire [PHC_NUM_PC*WDB_W-1:0] phc_fe_wr_wdb_rdata;
-  wire [PHC_WSLOT_W-1:0] phc_fe_wr_beat_slot =
-      phc_fe_wr_slot_next[phc_fe_wr_beat_pc*PHC_WSLOT_W+:PHC_WSLOT_W];
+  wire [WSLOT_W-1:0] phc_fe_wr_beat_slot = phc_fe_wr_slot_next[phc_fe_wr_beat_pc*WSLOT_W+:WSLOT_W];
 
   assign phc_fe_wr_want = phc_axi_wvalid & phc_fe_wr_enable & phc_fe_wr_beat_valid &
       (phc_fe_wr_beat_err | phc_fe_wr_slot_avail[phc_fe_wr_beat_pc]);
@@ -154,38 +161,36 @@ module phc_fe_wr (
           (phc_fe_wr_beat_pc == p[0]);
 
       phc_fe_slot_alloc #(
-          .SLOTS (PHC_WQ_DEPTH),
-          .SLOT_W(PHC_WSLOT_W)
+          .SLOTS (WQ_DEPTH),
+          .SLOT_W(WSLOT_W)
       ) u_slots (
           .clk                   (clk),
           .rst_n                 (rst_n),
           .phc_fe_slot_take      (phc_fe_wr_slot_take[p]),
           .phc_fe_slot_release   (phc_sch_wdb_rd_en[p]),
-          .phc_fe_slot_release_id(phc_sch_wdb_rd_slot[p*PHC_WSLOT_W+:PHC_WSLOT_W]),
+          .phc_fe_slot_release_id(phc_sch_wdb_rd_slot[p*WSLOT_W+:WSLOT_W]),
           .phc_fe_slot_avail     (phc_fe_wr_slot_avail[p]),
-          .phc_fe_slot_next      (phc_fe_wr_slot_next[p*PHC_WSLOT_W+:PHC_WSLOT_W])
+          .phc_fe_slot_next      (phc_fe_wr_slot_next[p*WSLOT_W+:WSLOT_W])
       );
 
       phc_ram_1r1w #(
-          .DEPTH (PHC_WQ_DEPTH),
+          .DEPTH (WQ_DEPTH),
           .WIDTH (WDB_W),
           .MASK_W(1),
-          .ADDR_W(PHC_WSLOT_W)
+          .ADDR_W(WSLOT_W)
       ) u_wdb (
           .clk          (clk),
           .phc_ram_we   (phc_fe_wr_slot_take[p]),
-          .phc_ram_waddr(phc_fe_wr_slot_next[p*PHC_WSLOT_W+:PHC_WSLOT_W]),
+          .phc_ram_waddr(phc_fe_wr_slot_next[p*WSLOT_W+:WSLOT_W]),
           .phc_ram_wdata({phc_axi_wstrb, phc_axi_wdata}),
           .phc_ram_wmask(1'b1),
           .phc_ram_re   (phc_sch_wdb_rd_en[p]),
-          .phc_ram_raddr(phc_sch_wdb_rd_slot[p*PHC_WSLOT_W+:PHC_WSLOT_W]),
+          .phc_ram_raddr(phc_sch_wdb_rd_slot[p*WSLOT_W+:WSLOT_W]),
           .phc_ram_rdata(phc_fe_wr_wdb_rdata[p*WDB_W+:WDB_W])
       );
 
-      assign phc_fe_wdb_rd_data[p*PHC_AXI_DATA_W+:PHC_AXI_DATA_W] =
-          phc_fe_wr_wdb_rdata[p*WDB_W+:PHC_AXI_DATA_W];
-      assign phc_fe_wdb_rd_strb[p*PHC_AXI_STRB_W+:PHC_AXI_STRB_W] =
-          phc_fe_wr_wdb_rdata[p*WDB_W+PHC_AXI_DATA_W+:PHC_AXI_STRB_W];
+      assign phc_fe_wdb_rd_data[p*DATA_W+:DATA_W] = phc_fe_wr_wdb_rdata[p*WDB_W+:DATA_W];
+      assign phc_fe_wdb_rd_strb[p*STRB_W+:STRB_W] = phc_fe_wr_wdb_rdata[p*WDB_W+DATA_W+:STRB_W];
     end
   endgenerate
 
@@ -193,18 +198,18 @@ module phc_fe_wr (
   reg phc_fe_wr_s1_valid_q;
   reg phc_fe_wr_s1_err_q;
   reg phc_fe_wr_s1_last_q;
-  reg [PHC_ID_W-1:0] phc_fe_wr_s1_id_q;
+  reg [ID_W-1:0] phc_fe_wr_s1_id_q;
   reg [PHC_UNIT_ADDR_W-1:0] phc_fe_wr_s1_unit_q;
-  reg [PHC_WSLOT_W-1:0] phc_fe_wr_s1_slot_q;
+  reg [WSLOT_W-1:0] phc_fe_wr_s1_slot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phc_fe_wr_s1_valid_q <= 1'b0;
       phc_fe_wr_s1_err_q <= 1'b0;
       phc_fe_wr_s1_last_q <= 1'b0;
-      phc_fe_wr_s1_id_q <= {PHC_ID_W{1'b0}};
+      phc_fe_wr_s1_id_q <= {ID_W{1'b0}};
       phc_fe_wr_s1_unit_q <= {PHC_UNIT_ADDR_W{1'b0}};
-      phc_fe_wr_s1_slot_q <= {PHC_WSLOT_W{1'b0}};
+      phc_fe_wr_s1_slot_q <= {WSLOT_W{1'b0}};
     end else begin
       phc_fe_wr_s1_valid_q <= phc_fe_wr_w_accept;
       if (phc_fe_wr_w_accept) begin
@@ -245,7 +250,7 @@ module phc_fe_wr (
   reg [PHC_BA_W-1:0] phc_fe_wr_wq_ba_q;
   reg [PHC_ROW_W-1:0] phc_fe_wr_wq_row_q;
   reg [PHC_COL_W-1:0] phc_fe_wr_wq_col_q;
-  reg [PHC_WSLOT_W-1:0] phc_fe_wr_wq_slot_q;
+  reg [WSLOT_W-1:0] phc_fe_wr_wq_slot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,7 +259,7 @@ module phc_fe_wr (
       phc_fe_wr_wq_ba_q <= {PHC_BA_W{1'b0}};
       phc_fe_wr_wq_row_q <= {PHC_ROW_W{1'b0}};
       phc_fe_wr_wq_col_q <= {PHC_COL_W{1'b0}};
-      phc_fe_wr_wq_slot_q <= {PHC_WSLOT_W{1'b0}};
+      phc_fe_wr_wq_slot_q <= {WSLOT_W{1'b0}};
     end else begin
       phc_fe_wr_wq_valid_q <= phc_fe_wr_wq_valid_d;
       if (phc_fe_wr_emit) begin
@@ -285,7 +290,7 @@ module phc_fe_wr (
   /* verilator lint_on UNUSEDSIGNAL */
 
   phc_fifo #(
-      .WIDTH(PHC_ID_W + 2),
+      .WIDTH(ID_W + 2),
       .DEPTH(B_DEPTH),
       .PTR_W(B_PTR_W)
   ) u_b_fifo (

@@ -1,23 +1,27 @@
-module phc_rrp_order (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        phc_fe_alloc_valid,
-    input  wire        phc_fe_alloc_pc,
-    input  wire [ 5:0] phc_fe_alloc_slot,
-    input  wire [ 7:0] phc_fe_alloc_id,
-    input  wire        phc_fe_alloc_last,
-    input  wire        phc_fe_alloc_err,
-    input  wire [ 1:0] phc_rrp_done_valid,
-    input  wire [11:0] phc_rrp_done_slot,
-    input  wire        phc_rrp_room,
-    output wire [ 1:0] phc_rrp_rd_en,
-    output wire [ 5:0] phc_rrp_rd_slot,
-    output wire        phc_rrp_pick_valid_s1,
-    output wire        phc_rrp_pick_pc_s1,
-    output wire [ 5:0] phc_rrp_pick_slot_s1,
-    output wire [ 7:0] phc_rrp_pick_id_s1,
-    output wire        phc_rrp_pick_last_s1,
-    output wire        phc_rrp_pick_err_s1
+module phc_rrp_order #(
+    parameter integer RQ_DEPTH = 64,
+    parameter integer SLOT_W   = 6,
+    parameter integer ID_W     = 8
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                phc_fe_alloc_valid,
+    input  wire                phc_fe_alloc_pc,
+    input  wire [  SLOT_W-1:0] phc_fe_alloc_slot,
+    input  wire [    ID_W-1:0] phc_fe_alloc_id,
+    input  wire                phc_fe_alloc_last,
+    input  wire                phc_fe_alloc_err,
+    input  wire [         1:0] phc_rrp_done_valid,
+    input  wire [2*SLOT_W-1:0] phc_rrp_done_slot,
+    input  wire                phc_rrp_room,
+    output wire [         1:0] phc_rrp_rd_en,
+    output wire [  SLOT_W-1:0] phc_rrp_rd_slot,
+    output wire                phc_rrp_pick_valid_s1,
+    output wire                phc_rrp_pick_pc_s1,
+    output wire [  SLOT_W-1:0] phc_rrp_pick_slot_s1,
+    output wire [    ID_W-1:0] phc_rrp_pick_id_s1,
+    output wire                phc_rrp_pick_last_s1,
+    output wire                phc_rrp_pick_err_s1
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -25,42 +29,42 @@ module phc_rrp_order (
   `include "phc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer ENTRIES = PHC_NUM_PC * PHC_RQ_DEPTH;
-  localparam integer INDEX_W = 1 + PHC_RSLOT_W;
+  localparam integer ENTRIES = PHC_NUM_PC * RQ_DEPTH;
+  localparam integer INDEX_W = 1 + SLOT_W;
 
   // registered allocation
-  reg                         phc_rrp_alloc_valid_s0_q;
-  reg  [         INDEX_W-1:0] phc_rrp_alloc_index_s0_q;
-  reg  [        PHC_ID_W-1:0] phc_rrp_alloc_id_s0_q;
-  reg                         phc_rrp_alloc_last_s0_q;
-  reg                         phc_rrp_alloc_err_s0_q;
+  reg                        phc_rrp_alloc_valid_s0_q;
+  reg  [        INDEX_W-1:0] phc_rrp_alloc_index_s0_q;
+  reg  [           ID_W-1:0] phc_rrp_alloc_id_s0_q;
+  reg                        phc_rrp_alloc_last_s0_q;
+  reg                        phc_rrp_alloc_err_s0_q;
 
   // ordering table
-  reg  [         ENTRIES-1:0] phc_rrp_head_q;
-  reg  [         ENTRIES-1:0] phc_rrp_tail_q;
-  reg  [         ENTRIES-1:0] phc_rrp_complete_q;
-  reg  [ENTRIES*PHC_ID_W-1:0] phc_rrp_id_q;
-  reg  [ ENTRIES*INDEX_W-1:0] phc_rrp_next_q;
-  reg  [         ENTRIES-1:0] phc_rrp_last_q;
-  reg  [         ENTRIES-1:0] phc_rrp_err_q;
+  reg  [        ENTRIES-1:0] phc_rrp_head_q;
+  reg  [        ENTRIES-1:0] phc_rrp_tail_q;
+  reg  [        ENTRIES-1:0] phc_rrp_complete_q;
+  reg  [   ENTRIES*ID_W-1:0] phc_rrp_id_q;
+  reg  [ENTRIES*INDEX_W-1:0] phc_rrp_next_q;
+  reg  [        ENTRIES-1:0] phc_rrp_last_q;
+  reg  [        ENTRIES-1:0] phc_rrp_err_q;
 
   // pick stage
-  reg                         phc_rrp_pick_valid_s1_q;
-  reg  [         INDEX_W-1:0] phc_rrp_pick_index_s1_q;
-  reg  [        PHC_ID_W-1:0] phc_rrp_pick_id_s1_q;
-  reg                         phc_rrp_pick_last_s1_q;
-  reg                         phc_rrp_pick_err_s1_q;
+  reg                        phc_rrp_pick_valid_s1_q;
+  reg  [        INDEX_W-1:0] phc_rrp_pick_index_s1_q;
+  reg  [           ID_W-1:0] phc_rrp_pick_id_s1_q;
+  reg                        phc_rrp_pick_last_s1_q;
+  reg                        phc_rrp_pick_err_s1_q;
 
-  wire [         ENTRIES-1:0] phc_rrp_grant;
-  wire                        phc_rrp_grant_any;
-  wire [         ENTRIES-1:0] phc_rrp_match;
-  wire [         ENTRIES-1:0] phc_rrp_alloc_hit;
-  wire [         ENTRIES-1:0] phc_rrp_done_set;
-  wire [         ENTRIES-1:0] phc_rrp_head_set;
+  wire [        ENTRIES-1:0] phc_rrp_grant;
+  wire                       phc_rrp_grant_any;
+  wire [        ENTRIES-1:0] phc_rrp_match;
+  wire [        ENTRIES-1:0] phc_rrp_alloc_hit;
+  wire [        ENTRIES-1:0] phc_rrp_done_set;
+  wire [        ENTRIES-1:0] phc_rrp_head_set;
 
-  reg  [         INDEX_W-1:0] phc_rrp_pick_index;
-  reg  [         INDEX_W-1:0] phc_rrp_pick_next;
-  reg  [        PHC_ID_W-1:0] phc_rrp_pick_id;
+  reg  [        INDEX_W-1:0] phc_rrp_pick_index;
+  reg  [        INDEX_W-1:0] phc_rrp_pick_next;
+  reg  [           ID_W-1:0] phc_rrp_pick_id;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,11 +100,11 @@ module phc_rrp_order (
   always @(*) begin
     phc_rrp_pick_index = {INDEX_W{1'b0}};
     phc_rrp_pick_next  = {INDEX_W{1'b0}};
-    phc_rrp_pick_id    = {PHC_ID_W{1'b0}};
+    phc_rrp_pick_id    = {ID_W{1'b0}};
     for (i = 0; i < ENTRIES; i = i + 1) begin
       phc_rrp_pick_index = phc_rrp_pick_index | (phc_rrp_grant[i] ? i[INDEX_W-1:0] : {INDEX_W{1'b0}});
       phc_rrp_pick_next = phc_rrp_pick_next | ({INDEX_W{phc_rrp_grant[i]}} & phc_rrp_next_q[i*INDEX_W+:INDEX_W]);
-      phc_rrp_pick_id = phc_rrp_pick_id | ({PHC_ID_W{phc_rrp_grant[i]}} & phc_rrp_id_q[i*PHC_ID_W+:PHC_ID_W]);
+      phc_rrp_pick_id = phc_rrp_pick_id | ({ID_W{phc_rrp_grant[i]}} & phc_rrp_id_q[i*ID_W+:ID_W]);
     end
   end
 
@@ -116,12 +120,12 @@ module phc_rrp_order (
   generate
     for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
       assign phc_rrp_match[e] = phc_rrp_alloc_valid_s0_q && phc_rrp_tail_q[e] &&
-          (phc_rrp_id_q[e*PHC_ID_W+:PHC_ID_W] == phc_rrp_alloc_id_s0_q);
+          (phc_rrp_id_q[e*ID_W+:ID_W] == phc_rrp_alloc_id_s0_q);
       assign phc_rrp_alloc_hit[e] = phc_rrp_alloc_valid_s0_q &&
           (phc_rrp_alloc_index_s0_q == e[INDEX_W-1:0]);
-      assign phc_rrp_done_set[e] = phc_rrp_done_valid[e/PHC_RQ_DEPTH] &&
-          (phc_rrp_done_slot[(e/PHC_RQ_DEPTH)*PHC_RSLOT_W+:PHC_RSLOT_W] ==
-           e[PHC_RSLOT_W-1:0]);
+      assign phc_rrp_done_set[e] = phc_rrp_done_valid[e/RQ_DEPTH] &&
+          (phc_rrp_done_slot[(e/RQ_DEPTH)*SLOT_W+:SLOT_W] ==
+           e[SLOT_W-1:0]);
       assign phc_rrp_head_set[e] = phc_rrp_pick_has_next && (phc_rrp_pick_next == e[INDEX_W-1:0]);
 
       // entry flags
@@ -145,7 +149,7 @@ module phc_rrp_order (
       // entry fields
       always @(posedge clk) begin
         if (phc_rrp_alloc_hit[e]) begin
-          phc_rrp_id_q[e*PHC_ID_W+:PHC_ID_W] <= phc_rrp_alloc_id_s0_q;
+          phc_rrp_id_q[e*ID_W+:ID_W] <= phc_rrp_alloc_id_s0_q;
           phc_rrp_last_q[e] <= phc_rrp_alloc_last_s0_q;
           phc_rrp_err_q[e] <= phc_rrp_alloc_err_s0_q;
         end
@@ -157,9 +161,9 @@ module phc_rrp_order (
   endgenerate
 
   // reorder buffer read, skipped for decerr
-  assign phc_rrp_rd_en[0] = phc_rrp_grant_any && !phc_rrp_pick_index[PHC_RSLOT_W] && !phc_rrp_pick_err;
-  assign phc_rrp_rd_en[1] = phc_rrp_grant_any && phc_rrp_pick_index[PHC_RSLOT_W] && !phc_rrp_pick_err;
-  assign phc_rrp_rd_slot = phc_rrp_pick_index[PHC_RSLOT_W-1:0];
+  assign phc_rrp_rd_en[0] = phc_rrp_grant_any && !phc_rrp_pick_index[SLOT_W] && !phc_rrp_pick_err;
+  assign phc_rrp_rd_en[1] = phc_rrp_grant_any && phc_rrp_pick_index[SLOT_W] && !phc_rrp_pick_err;
+  assign phc_rrp_rd_slot  = phc_rrp_pick_index[SLOT_W-1:0];
 
   // pick stage registers
   always @(posedge clk or negedge rst_n) begin
@@ -180,8 +184,8 @@ module phc_rrp_order (
   end
 
   assign phc_rrp_pick_valid_s1 = phc_rrp_pick_valid_s1_q;
-  assign phc_rrp_pick_pc_s1 = phc_rrp_pick_index_s1_q[PHC_RSLOT_W];
-  assign phc_rrp_pick_slot_s1 = phc_rrp_pick_index_s1_q[PHC_RSLOT_W-1:0];
+  assign phc_rrp_pick_pc_s1 = phc_rrp_pick_index_s1_q[SLOT_W];
+  assign phc_rrp_pick_slot_s1 = phc_rrp_pick_index_s1_q[SLOT_W-1:0];
   assign phc_rrp_pick_id_s1 = phc_rrp_pick_id_s1_q;
   assign phc_rrp_pick_last_s1 = phc_rrp_pick_last_s1_q;
   assign phc_rrp_pick_err_s1 = phc_rrp_pick_err_s1_q;

@@ -1,23 +1,27 @@
-module phc_rrp_out (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          phc_rrp_pick_valid_s1,
-    input  wire          phc_rrp_pick_pc_s1,
-    input  wire [   5:0] phc_rrp_pick_slot_s1,
-    input  wire [   7:0] phc_rrp_pick_id_s1,
-    input  wire          phc_rrp_pick_last_s1,
-    input  wire          phc_rrp_pick_err_s1,
-    input  wire [1023:0] phc_rrp_rd_data,
-    output wire          phc_rrp_room,
-    output wire [   7:0] phc_axi_rid,
-    output wire [ 511:0] phc_axi_rdata,
-    output wire [   1:0] phc_axi_rresp,
-    output wire          phc_axi_rlast,
-    output wire          phc_axi_rvalid,
-    input  wire          phc_axi_rready,
-    output wire          phc_rrp_free_valid,
-    output wire          phc_rrp_free_pc,
-    output wire [   5:0] phc_rrp_free_slot
+module phc_rrp_out #(
+    parameter integer SLOT_W = 6,
+    parameter integer ID_W   = 8,
+    parameter integer DATA_W = 512
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                phc_rrp_pick_valid_s1,
+    input  wire                phc_rrp_pick_pc_s1,
+    input  wire [  SLOT_W-1:0] phc_rrp_pick_slot_s1,
+    input  wire [    ID_W-1:0] phc_rrp_pick_id_s1,
+    input  wire                phc_rrp_pick_last_s1,
+    input  wire                phc_rrp_pick_err_s1,
+    input  wire [2*DATA_W-1:0] phc_rrp_rd_data,
+    output wire                phc_rrp_room,
+    output wire [    ID_W-1:0] phc_axi_rid,
+    output wire [  DATA_W-1:0] phc_axi_rdata,
+    output wire [         1:0] phc_axi_rresp,
+    output wire                phc_axi_rlast,
+    output wire                phc_axi_rvalid,
+    input  wire                phc_axi_rready,
+    output wire                phc_rrp_free_valid,
+    output wire                phc_rrp_free_pc,
+    output wire [  SLOT_W-1:0] phc_rrp_free_slot
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -29,11 +33,11 @@ module phc_rrp_out (
   // decide from registered occupancy alone and still send one beat per cycle.
   localparam integer QUEUE_DEPTH = 3;
   localparam integer QUEUE_PTR_W = 2;
-  localparam integer BEAT_W = 1 + PHC_RSLOT_W + PHC_ID_W + 2 + 1 + PHC_AXI_DATA_W;
+  localparam integer BEAT_W = 1 + SLOT_W + ID_W + 2 + 1 + DATA_W;
 
   reg phc_rrp_free_valid_q;
   reg phc_rrp_free_pc_q;
-  reg [PHC_RSLOT_W-1:0] phc_rrp_free_slot_q;
+  reg [SLOT_W-1:0] phc_rrp_free_slot_q;
 
   wire [BEAT_W-1:0] phc_rrp_beat_s1;
   wire [BEAT_W-1:0] phc_rrp_beat_head;
@@ -44,8 +48,8 @@ module phc_rrp_out (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [QUEUE_PTR_W:0] phc_rrp_queue_count;
 
-  wire [PHC_AXI_DATA_W-1:0] phc_rrp_data_s1 = phc_rrp_pick_err_s1 ? {PHC_AXI_DATA_W{1'b0}} :
-      phc_rrp_rd_data[phc_rrp_pick_pc_s1*PHC_AXI_DATA_W+:PHC_AXI_DATA_W];
+  wire [DATA_W-1:0] phc_rrp_data_s1 = phc_rrp_pick_err_s1 ? {DATA_W{1'b0}} :
+      phc_rrp_rd_data[phc_rrp_pick_pc_s1*DATA_W+:DATA_W];
   wire [1:0] phc_rrp_resp_s1 = phc_rrp_pick_err_s1 ? PHC_RESP_DECERR : PHC_RESP_OKAY;
   wire phc_rrp_beat_accept = !phc_rrp_queue_empty && phc_axi_rready;
 
@@ -81,7 +85,7 @@ module phc_rrp_out (
 
   assign phc_axi_rvalid = !phc_rrp_queue_empty;
   assign {phc_axi_rid, phc_axi_rresp, phc_axi_rlast, phc_axi_rdata} =
-      phc_rrp_beat_head[BEAT_W-1-1-PHC_RSLOT_W:0];
+      phc_rrp_beat_head[BEAT_W-1-1-SLOT_W:0];
 
   // slot release
   always @(posedge clk or negedge rst_n) begin
@@ -94,7 +98,7 @@ module phc_rrp_out (
 
   always @(posedge clk) begin
     if (phc_rrp_beat_accept) begin
-      {phc_rrp_free_pc_q, phc_rrp_free_slot_q} <= phc_rrp_beat_head[BEAT_W-1-:1+PHC_RSLOT_W];
+      {phc_rrp_free_pc_q, phc_rrp_free_slot_q} <= phc_rrp_beat_head[BEAT_W-1-:1+SLOT_W];
     end
   end
 
