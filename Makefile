@@ -59,7 +59,7 @@ model:
 	scripts/run_model.sh $(BUILD)/model
 
 formal:
-	scripts/run_formal.sh $(BUILD)/formal
+	scripts/run_formal.sh $(BUILD)/formal $(JOBS)
 
 coverage:
 	JOBS=$(JOBS) scripts/run_coverage.sh $(BUILD)/coverage

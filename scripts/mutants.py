@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Planted-fault table tool: draw rows, apply one row to a copy of the tree."""
+"""Planted-fault table tool: draw rows, apply one row to a copy of the tree, prove a row equivalent."""
 import csv
 import re
+import shutil
 import subprocess
 import sys
 from pathlib import Path
@@ -88,6 +89,25 @@ def apply(table, ident, root):
     return 0
 
 
+def prove(config, root, copy):
+    """Run eqy on a faulted copy against the untouched tree. Only a completed proof passes."""
+    gold = Path(copy, "gold")
+    shutil.rmtree(gold, ignore_errors=True)
+    shutil.copytree(Path(root, "rtl"), gold / "rtl")
+    try:
+        result = subprocess.run(["eqy", "-f", "-j", "2", "-d", "eqy", str(Path(root, config))], cwd=copy,
+                                capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        print("time-out")
+        return 1
+    Path(copy, "eqy.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and Path(copy, "eqy", "PASS").exists():
+        print("equivalent")
+        return 0
+    print("not-proved")
+    return 1
+
+
 def read(table):
     if not Path(table).exists():
         return []
@@ -108,3 +128,5 @@ if __name__ == "__main__":
         draw(sys.argv[2], sys.argv[3], int(sys.argv[4]), sys.argv[5], sys.argv[6])
     elif sys.argv[1] == "apply":
         sys.exit(apply(sys.argv[2], sys.argv[3], sys.argv[4]))
+    elif sys.argv[1] == "prove":
+        sys.exit(prove(sys.argv[2], sys.argv[3], sys.argv[4]))

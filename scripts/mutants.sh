@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# apply each planted fault of the table to a copy of the tree and run its catching test
+# apply each planted fault of the table to a copy of the tree and run its catching test, or for an
+# eqy:CONFIG row prove the copy equivalent to the untouched tree
 # usage: mutants.sh run TABLE OUTDIR JOBS [UNIT...]
 set -u
 table=$(realpath "$2") out=$(realpath -m "$3") jobs=$4
@@ -16,6 +17,13 @@ one() {
   python3 "$root/scripts/mutants.py" apply "$table" "$id" "$copy" > "$copy/apply.log" 2>&1 \
     || { echo "$id line-gone"; return; }
   case "$test" in waived*) echo "$id waived"; return ;; esac
+  if [ "${test%%:*}" = eqy ]; then
+    local verdict
+    verdict=$(python3 "$root/scripts/mutants.py" prove "${test#eqy:}" "$root" "$copy")
+    echo "$id $verdict"
+    [ "$verdict" = equivalent ] && rm -rf "$copy/eqy" "$copy/gold"
+    return
+  fi
   local name=${test%%:*} seed=${test##*:}
   if [ "$name" = btt_unit ]; then
     (cd "$copy" && make -s unit-btt BUILD="$copy/build" JOBS=2 VL_OPT=-O0 > "$copy/run.log" 2>&1)
@@ -47,6 +55,7 @@ grep -v '^#' "$table" | tail -n +2 | awk -F'\t' -v units="$units" \
 cat "$out/results.txt"
 killed=$(grep -c ' killed$' "$out/results.txt")
 waived=$(grep -c ' waived$' "$out/results.txt")
+equivalent=$(grep -c ' equivalent$' "$out/results.txt")
 total=$(wc -l < "$out/results.txt")
-echo "mutants: $killed killed, $waived waived of $total"
-[ "$total" -gt 0 ] && [ "$waived" -le 2 ] && [ $((killed + waived)) -eq "$total" ]
+echo "mutants: $killed killed, $equivalent proved equivalent, $waived waived of $total"
+[ "$total" -gt 0 ] && [ "$waived" -le 2 ] && [ $((killed + equivalent + waived)) -eq "$total" ]

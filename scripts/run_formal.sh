@@ -1,20 +1,26 @@
 #!/usr/bin/env bash
-# refresh-engine proofs; any task that does not pass fails the target
+# SymbiYosys proofs of every unit; any task that does not pass fails the target
+# usage: run_formal.sh OUTDIR [JOBS]
 set -u
-out=$1
+out=$1 jobs=${2:-4}
 mkdir -p "$out"
 export TMPDIR=/tmp
-tasks="debt_pb debt_ab progress_pb progress_ab claim cover"
-for task in $tasks; do
-  sby -f -d "$out/$task" formal/ref/phc_ref.sby "$task" > "$out/$task.log" 2>&1 &
-done
-wait
+tasks="ref:debt_pb ref:debt_ab ref:progress_pb ref:progress_ab ref:claim ref:cover
+rrp:order rrp:once rrp:lost rrp:cover
+fe:order fe:once fe:cover
+sch:order sch:once sch:link sch:cover"
+
+echo "$tasks" | tr ' ' '\n' | xargs -P "$jobs" -I{} bash -c \
+  'unit=${1%%:*} task=${1#*:}; sby -f -d "$2/$unit-$task" "formal/$unit/phc_$unit.sby" "$task" \
+   > "$2/$unit-$task.log" 2>&1' _ {} "$out"
+
 fail=0
-for task in $tasks; do
-  if grep -q "DONE (PASS" "$out/$task.log"; then
-    echo "formal $task: pass"
+for entry in $tasks; do
+  name=${entry/:/-}
+  if grep -q "DONE (PASS" "$out/$name.log"; then
+    echo "formal $name: pass"
   else
-    echo "formal $task: FAIL ($(grep -o 'DONE ([A-Z]*' "$out/$task.log" | tail -1))"
+    echo "formal $name: FAIL ($(grep -o 'DONE ([A-Z]*' "$out/$name.log" | tail -1))"
     fail=1
   fi
 done

@@ -5,3 +5,6 @@ dv/checkers/phc_ref_chk.sv
 dv/checkers/phc_regs_chk.sv
 dv/checkers/phc_rrp_chk.sv
 dv/checkers/phc_sch_chk.sv
+dv/checkers/phc_rrp_order_chk.sv
+dv/checkers/phc_fe_wr_chk.sv
+dv/checkers/phc_sch_queue_chk.sv

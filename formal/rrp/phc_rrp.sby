@@ -10,7 +10,7 @@ order: depth 3
 once: mode prove
 once: depth 3
 lost: mode prove
-lost: depth 14
+lost: depth 3
 cover: mode cover
 cover: depth 30
 

@@ -17,8 +17,6 @@ module phc_rrp_formal #(
   localparam integer IDS = 2;
   localparam integer ENTRIES = 2 * SLOTS;
   localparam integer INDEX_W = 1 + SLOT_W;
-  localparam integer WAIT_W = 5;
-  localparam integer WAIT_MAX = 2 * ENTRIES + 4;
 
   // reset in the first cycle only
   logic phc_frm_init_q = 1'b1;
@@ -150,7 +148,6 @@ module phc_rrp_formal #(
   logic [ENTRIES-1:0] phc_frm_last_q;
   logic [ENTRIES-1:0][ID_W-1:0] phc_frm_id_q;
   logic [ENTRIES-1:0][ENTRIES-1:0] phc_frm_older_q;
-  logic [ENTRIES-1:0][WAIT_W-1:0] phc_frm_wait_q;
   logic phc_frm_beat_q;
   logic [ID_W-1:0] phc_frm_beat_id_q;
   logic [INDEX_W-1:0] phc_frm_beat_data_q;
@@ -191,9 +188,6 @@ module phc_rrp_formal #(
       for (int i = 0; i < ENTRIES; i++) begin
         if (phc_frm_done_hit[i]) phc_frm_done_q[i] <= 1'b1;
         if (phc_frm_busy_q[i]) phc_frm_entered_q[i] <= 1'b1;
-        if (phc_frm_ready[i] && phc_frm_rready && (phc_frm_wait_q[i] != '1)) begin
-          phc_frm_wait_q[i] <= phc_frm_wait_q[i] + 1'b1;
-        end
         if (phc_frm_free_valid && (phc_frm_free_index == i)) phc_frm_busy_q[i] <= 1'b0;
         phc_frm_older_q[i] <= phc_frm_older_q[i] & ~phc_frm_free_vec;
         if (phc_frm_alloc_valid_q && (phc_frm_alloc_index == i)) begin
@@ -204,7 +198,6 @@ module phc_rrp_formal #(
           phc_frm_last_q[i] <= phc_frm_alloc_last_q;
           phc_frm_id_q[i] <= phc_frm_alloc_id_q;
           phc_frm_older_q[i] <= phc_frm_same_id & ~phc_frm_free_vec;
-          phc_frm_wait_q[i] <= '0;
         end
       end
     end
@@ -229,13 +222,6 @@ module phc_rrp_formal #(
       (phc_frm_beat_resp_q == (phc_frm_err_q[phc_frm_free_index] ? 2'd3 : 2'd0)) &&
       (phc_frm_err_q[phc_frm_free_index] ? (phc_frm_beat_data_q == '0) :
       (phc_frm_beat_data_q == phc_frm_free_index));
-  logic phc_frm_waits_ok;
-  always_comb begin
-    phc_frm_waits_ok = 1'b1;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (phc_frm_busy_q[i] && (phc_frm_wait_q[i] > WAIT_MAX)) phc_frm_waits_ok = 1'b0;
-    end
-  end
 
   always_comb begin
     if (rst_n) begin
@@ -247,9 +233,6 @@ module phc_rrp_formal #(
       a_free_once : assert (!phc_frm_free_valid || phc_frm_free_busy);
       a_free_per_beat : assert (phc_frm_free_valid == phc_frm_beat_q);
       a_reuse : assert (!phc_frm_alloc_valid_q || !phc_frm_busy_q[phc_frm_alloc_index]);
-`endif
-`ifdef PHC_FRM_LOST
-      a_lost : assert (phc_frm_waits_ok);
 `endif
     end
   end
@@ -451,13 +434,45 @@ module phc_rrp_formal #(
     end
   end
 
+  // nothing lost: every outstanding unit sits in exactly one place, in the table as a head or behind
+  // the next pointer of its predecessor, and a complete head is granted whenever there is room
+  logic phc_frm_kept;
+  always_comb begin
+    phc_frm_kept = (phc_frm_twice == '0);
+    for (int i = 0; i < ENTRIES; i++) begin
+      logic linked;
+      linked = u_order.phc_rrp_head_q[i];
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (phc_frm_in_table[j] && !u_order.phc_rrp_tail_q[j] && (phc_frm_tnext[j] == INDEX_W'(i))) begin
+          linked = 1'b1;
+        end
+      end
+      if (phc_frm_busy_q[i] && !((phc_frm_s0_valid && (phc_frm_s0_index == i)) || phc_frm_in_pipe[i] ||
+          (phc_frm_entered_q[i] && linked))) begin
+        phc_frm_kept = 1'b0;
+      end
+      if (phc_frm_in_pipe[i] && !phc_frm_busy_q[i]) phc_frm_kept = 1'b0;
+    end
+  end
+  wire phc_frm_progress = !((|(u_order.phc_rrp_head_q & u_order.phc_rrp_complete_q)) && phc_frm_room) ||
+      u_order.phc_rrp_grant_any;
+
+  always_comb begin
+    if (rst_n) begin
+`ifdef PHC_FRM_LOST
+      a_kept : assert (phc_frm_kept);
+      a_progress : assert (phc_frm_progress);
+`endif
+    end
+  end
+
   // reachability
   always_comb begin
     if (rst_n) begin
       c_full : cover (&phc_frm_busy_q);
-      c_same_id_cross :
-      cover (phc_frm_free_valid && phc_frm_free_pc && phc_frm_ready[0] && phc_frm_older_q[0][phc_frm_free_index]);
-      c_wait : cover (phc_frm_busy_q[0] && (phc_frm_wait_q[0] == WAIT_MAX));
+      c_same_id_cross : cover (phc_frm_free_valid && phc_frm_free_pc && phc_frm_older_q[0][phc_frm_free_index]);
+      c_cross_order : cover (phc_frm_free_valid && (phc_frm_free_pc != phc_frm_pick_pc) && phc_frm_pick_valid &&
+          (phc_frm_id_q[phc_frm_free_index] == phc_frm_pick_id));
     end
   end
 
