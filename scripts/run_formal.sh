@@ -5,7 +5,8 @@ set -u
 out=$1 jobs=${2:-4}
 mkdir -p "$out"
 export TMPDIR=/tmp
-tasks="ref:debt_pb ref:debt_ab ref:progress_pb ref:progress_ab ref:claim ref:cover
+# the refresh cover task is the longest, so it starts first
+tasks="ref:cover ref:debt_pb ref:debt_ab ref:progress_pb ref:progress_ab ref:claim
 rrp:order rrp:once rrp:lost rrp:cover
 fe:order fe:once fe:cover
 sch:order sch:once sch:link sch:cover"

@@ -64,6 +64,37 @@ never enters a queue. A DECERR write beat is accepted and dropped. When ``phc_fp
 AR, AW or W handshake is accepted and the generators do not step, and ``phc_fe_quiet`` reports once no unit
 remains between acceptance and emission.
 
+Formal proof
+------------
+
+The SymbiYosys harness of the write side holds ``phc_fe_wr`` with 2-bit IDs, 1-bit data, two write data
+buffer slots per pseudo-channel and a B FIFO of four entries. Bursts have up to four beats (AWLEN at most
+3), addresses vary in bits [31:30] and [8:6], and the HASH_PC mask is zero. Slots are released only while
+taken. A ghost queue holds every accepted AW with its ID, its DECERR decision and the W beats still to
+come. Helper invariants map the ghost queue onto the B FIFO, the accepted-beat stage, the burst generator
+and the AW FIFO, and equate its length with the outstanding count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 68 20
+
+   * - Task
+     - Property
+     - Method
+   * - order
+     - A valid B carries the ID of the oldest unanswered AW, with DECERR exactly when that AW's address is at
+       or above 1 GiB. Every accepted W beat belongs to an AW that still has beats to come.
+     - k-induction, depth 3
+   * - once
+     - BVALID is high exactly when the oldest unanswered AW had its last W beat accepted at least two cycles
+       earlier, so each AW gets one B. At most four AWs are unanswered.
+     - k-induction, depth 3
+   * - cover
+     - Four unanswered AWs, and a DECERR B ahead of an OKAY B.
+     - cover, 30 cycles
+
+The bound checker ``phc_fe_wr_chk`` checks the same properties at full size in every test.
+
 Known limits
 ------------
 

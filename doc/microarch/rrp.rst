@@ -51,6 +51,47 @@ Single-cycle loops
 The grant, the successor's head flag and the next grant form one loop. Allocation against a tail that is
 being granted in the same cycle forms the other.
 
+Formal proof
+------------
+
+The SymbiYosys harness of this unit holds the ordering table, the R arbiter and the output queue at two
+slots per pseudo-channel (four table entries) with one-bit IDs. Two read-side slot allocators and the
+front end's allocation register feed it, so slot reuse is part of the proof. A stand-in reorder buffer
+returns the index of the slot it reads, which makes every beat name its own slot. Completions are free
+inputs, limited to entered units that are neither complete nor DECERR. Ghost state follows each unit from
+allocation to release, with the units of its ID that were outstanding when it was allocated. Helper
+invariants place every outstanding unit (allocation stage, table list, pick register, output queue or
+release register) and tie the head, tail, complete and next-pointer fields to that order. They are proved
+with every task.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 68 20
+
+   * - Task
+     - Property
+     - Method
+   * - order
+     - A released unit is outstanding and no older unit of its ID is outstanding. Its R beat carried its
+       ID, RLAST, RRESP and data, and its data had arrived.
+     - k-induction, depth 3
+   * - once
+     - Each release follows exactly one R handshake and names an outstanding unit. An allocation never names
+       an outstanding slot.
+     - k-induction, depth 3
+   * - lost
+     - Every outstanding unit is held in exactly one place, in the table as a head or behind its
+       predecessor's next pointer. A complete head is granted in every cycle the output queue has room.
+     - k-induction, depth 3
+   * - cover
+     - A full table, and a release on one pseudo-channel ahead of a younger unit of its ID on the other.
+     - cover, 30 cycles
+
+The return latency is not proved. The bound checker ``phc_rrp_order_chk`` checks in simulation that a unit
+whose data is in and whose older units of its ID have left is returned within 264 RREADY cycles, one round
+of the arbiter over 128 entries with a stall cycle for each grant, plus the pick register and the output
+queue. The induction at four slots per pseudo-channel did not finish within five minutes and is not run.
+
 Known limits
 ------------
 

@@ -59,6 +59,41 @@ The pick, the tracker load and the tracker's registered readiness form the criti
 the per-bank "any hit" and "second hit" summaries and the promoted head's age flag are registered a cycle
 ahead, and flag updates after an ACT come from the registered command.
 
+Formal proof
+------------
+
+The SymbiYosys harness holds one ``phc_sch_queue`` at DEPTH 4 with 2-bit slots. Every scheduling input is
+free, and a slot is inserted only while it is not queued, as the slot allocators guarantee. Ghost state
+records each queued slot with its fields, the slots queued before it and whether it still waits for its
+linked write. The properties below double as the helper invariants.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 68 20
+
+   * - Task
+     - Property
+     - Method
+   * - order
+     - Entries from the head outward are in insertion order.
+     - k-induction, depth 2
+   * - once
+     - The valid entries are contiguous from entry 0, hold each queued slot exactly once and match the
+       count. A column pick names a queued slot with the bank, row and column it was inserted with.
+     - k-induction, depth 2
+   * - link
+     - An entry inserted as linked issues no column until a write issue with its link slot in a later
+       cycle.
+     - k-induction, depth 2
+   * - cover
+     - A column pick from a full queue, from the middle of the queue, and of a linked entry.
+     - cover, 12 cycles
+
+The proof covers the queue alone. That the scheduler links a read to the youngest matching write and
+does not link it to a write picked in the same cycle is checked only by the bound checker and the tests.
+DEPTH 8 did not finish the induction within ten minutes and is not run. The bound checker
+``phc_sch_queue_chk`` checks the same properties on both product queues in every test.
+
 Known limits
 ------------
 
