@@ -100,6 +100,9 @@ def prove(config, root, copy):
     except subprocess.TimeoutExpired:
         print("time-out")
         return 1
+    except FileNotFoundError:
+        print("no-eqy")
+        return 1
     Path(copy, "eqy.log").write_text(result.stdout + result.stderr)
     if result.returncode == 0 and Path(copy, "eqy", "PASS").exists():
         print("equivalent")
