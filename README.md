@@ -20,7 +20,7 @@ The design is hand-written Verilog-2005 with a class-based SystemVerilog testben
 | feature | state |
 |---|---|
 | AXI4 slave, INCR/WRAP/FIXED bursts of every size, lengths up to 256, DECERR at or above 1 GiB | built, tested at the top level |
-| 64 reads and 32 writes in flight per pseudo-channel, per-ID read order, B in AW order | built, tested at the top level |
+| 64 reads and 32 writes in flight per pseudo-channel, per-ID read order, B in AW order | built, tested at the top level, proved in SymbiYosys at small sizes |
 | Address mapping in two modes with a programmable XOR bank hash | built |
 | First-ready oldest-first scheduling, age cap, read/write batching, bank-group interleave | built |
 | Bank and timing tracker for every timing parameter of the active table | built, unit testbench |
@@ -34,7 +34,7 @@ The design is hand-written Verilog-2005 with a class-based SystemVerilog testben
 |---|---|
 | `rtl/` | RTL, one folder per unit, `.f` file lists, `rtl/phc_top.f` for the whole design |
 | `dv/` | testbench (`dv/tb`), bound checkers (`dv/checkers`), tracker unit testbench (`dv/unit/btt`), test list |
-| `formal/` | SymbiYosys proofs of the refresh engine |
+| `formal/` | SymbiYosys proofs of the refresh engine, read return path, write side and scheduler queue; eqy configuration for a planted fault |
 | `model/` | Murphi models of the ordering contract and of the scheduler and return pipeline |
 | `syn/` | ASAP7 synthesis configuration, constraints and the RAM wrapper on `fakeregfile_64x64` |
 | `doc/` | specification (`doc/interface.rst`), unit notes, design review, model notes |
@@ -46,7 +46,7 @@ The test command is `make ci`, which runs `make lint`, `make elab`, `make test` 
 testbench), `make formal`, `make coverage` and `make mutants-ci` (the planted faults of every unit but the
 refresh engine, see the known issues). `.ci/run` installs what is missing and calls it. Other targets are
 `make mutants` (all 30 planted faults), `make model` (needs the Debian package rumur) and `make synth` (needs
-the OpenROAD flow in `$FLOW_HOME`). Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys are
+the OpenROAD flow in `$FLOW_HOME`). Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy are
 used.
 
 ## Measured results
@@ -64,8 +64,11 @@ Peak is one 512-bit R beat per cycle.
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement | not negative | +563.7 ps | `make synth` |
 | cells and flops of the whole design | | 235,448 and 24,091 | `make synth` |
 | refresh proofs: debt bound, forced-close progress, claim implies a permitted REF, per mode | proved | all pass, k-induction at depth 8 | `make formal` |
+| read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
+| write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
+| scheduler queue proofs at DEPTH 4: age order, nothing lost or duplicated, a linked entry after its write | proved | all pass, k-induction at depth 2 | `make formal` |
 | top-level test runs on fixed seeds, with the tracker unit testbench | all pass | 70 of 71, the other listed below | `make test` |
-| planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 27 killed, 2 waived, 1 survivor | `make mutants` |
+| planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 27 killed, 1 proved equivalent, 1 waived, 1 survivor | `make mutants` |
 | line and branch coverage of `rtl/`, over Verilator's coverage points (1,048 line and 379 branch points) | 90% each | 99.4% line, 98.4% branch | `make coverage` |
 
 With the reference device's short tFAW and tRRD, random 64-byte reads are limited by the data bus and not
@@ -114,9 +117,19 @@ Each line is a missed target, a weakness or an item not yet built, with its reas
 - The new test `idle_first_order` fails (listed in `dv/known_issues.list`). The one REFpb it flags went to a
   bank that had no queued read at that cycle, which the specification allows, so the test's expectation is
   too strict: its stimulus does not keep every busy bank queued. It must track queued reads from the ports.
-- Two planted faults are waived: a wrong bank-busy mask for the idle-first refresh choice, and a wrong
-  batch count that ends batches early. Both cost bandwidth without a wrong command or data, and the
-  directed tests that would catch them (idle-first order against queued banks, minimum batch length on the
-  column bus) are not written yet.
+- One planted fault is waived: a wrong batch count that ends batches early. It costs bandwidth without a
+  wrong command or data, and the directed test that would catch it (minimum batch length on the column
+  bus) is not written yet. Planted fault 1 reads the always-zero bit above the queue's valid vector, so it
+  leaves the logic unchanged. Its row is proved equivalent by eqy (`formal/eqy/mutant1.eqy`) at DEPTH 4,
+  where the changed term is the same as at every depth. At the product depths eqy splits the queue into
+  about 12,800 partitions and needs over an hour, so the table's proof does not run there.
+- The read return path proofs hold at two slots per pseudo-channel and 1-bit IDs, the write side proofs at
+  2-bit IDs, bursts of up to four beats and a B FIFO of four, and the scheduler queue proofs at DEPTH 4. At
+  four slots per pseudo-channel and at DEPTH 8 the inductions did not finish within five and ten minutes.
+- The return latency of a read unit (264 RREADY cycles once its data is in and its ID's older units have
+  left) is checked only in simulation by the bound checker. The proofs show that nothing is dropped from the
+  ordering table and that a complete head is granted whenever there is room, not a bound on the wait.
+- The scheduler queue proof takes the link bit as given. That the scheduler links a read to the right write
+  is checked in simulation only.
 - The device model reports random PHY values in the first cycle of simulation, before the reset reaches the
   flops. The testbench clears that log before the test starts.
