@@ -161,15 +161,11 @@ module phc_rrp_formal #(
 
   logic [ENTRIES-1:0] phc_frm_done_hit;
   logic [ENTRIES-1:0] phc_frm_same_id;
-  logic [ENTRIES-1:0] phc_frm_ready;
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       phc_frm_done_hit[i] = phc_frm_done[i/SLOTS] &&
           (phc_frm_done_slot[(i/SLOTS)*SLOT_W+:SLOT_W] == i[SLOT_W-1:0]);
       phc_frm_same_id[i] = phc_frm_busy_q[i] && (phc_frm_id_q[i] == phc_frm_alloc_id_q);
-      // next in line for its id, with its data in
-      phc_frm_ready[i] = phc_frm_busy_q[i] && phc_frm_entered_q[i] &&
-          (phc_frm_done_q[i] || phc_frm_err_q[i]) && (phc_frm_older_q[i] == '0);
     end
   end
 
