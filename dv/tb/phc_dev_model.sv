@@ -148,9 +148,72 @@ module phc_dev_model #(
     report_error(rule, $sformatf("pc%0d cycle %0d: %s", PC, cycle, text));
   endfunction
 
+  // spacings met at exactly their minimum
+  covergroup cg_spacing_exact with function sample (int rule);
+    cp_rule: coverpoint rule {
+      bins trcdrd = {0};
+      bins trcdwr = {1};
+      bins tras = {2};
+      bins trc = {3};
+      bins trp = {4};
+      bins trtp = {5};
+      bins twr = {6};
+      bins trrd_l = {7};
+      bins trrd_s = {8};
+      bins tfaw = {9};
+      bins tccd_l = {10};
+      bins tccd_s = {11};
+      bins trtw = {12};
+      bins twtr_l = {13};
+      bins twtr_s = {14};
+      bins trfcab = {15};
+      bins trfcpb = {16};
+      bins trrefd = {17};
+      bins tmrd = {18};
+      bins rl2 = {19};
+      bins tpd = {20};
+      bins txp = {21};
+      bins tckesr = {22};
+      bins txs = {23};
+    }
+  endgroup
+
+  cg_spacing_exact cov_spacing_exact = new;
+
+  function automatic int spacing_index(string rule);
+    case (rule)
+      "tRCDRD": return 0;
+      "tRCDWR": return 1;
+      "tRAS": return 2;
+      "tRC": return 3;
+      "tRP": return 4;
+      "tRTP": return 5;
+      "WL+2+tWR": return 6;
+      "tRRD_L": return 7;
+      "tRRD_S": return 8;
+      "tFAW": return 9;
+      "tCCD_L": return 10;
+      "tCCD_S": return 11;
+      "tRTW": return 12;
+      "WL+2+tWTR_L": return 13;
+      "WL+2+tWTR_S": return 14;
+      "tRFCab": return 15;
+      "tRFCpb": return 16;
+      "tRREFD": return 17;
+      "tMRD": return 18;
+      "RL+2": return 19;
+      "tPD": return 20;
+      "tXP": return 21;
+      "tCKESR": return 22;
+      "tXS": return 23;
+      default: return -1;
+    endcase
+  endfunction
+
   // spacing check: the command at this cycle must come at least spacing after since
   function automatic void need(string rule, string command, int b, int since, int spacing,
                                string after, int other = -1);
+    if (cycle - since == spacing) cov_spacing_exact.sample(spacing_index(rule));
     if (cycle - since < spacing)
       fail(rule, $sformatf(
            "%s%s is %0d cycles after %s%s, needs %0d",
