@@ -18,7 +18,8 @@ TB_F := -f dv/tb/dev.f -f dv/tb/tb.f -f dv/tb/regs_dpi.f -f dv/checkers/checkers
 
 all: lint elab test
 
-ci: lint elab test formal coverage mutants-ci
+# the coverage run judges every test as make test does, so ci runs the test lists once
+ci: lint elab unit formal coverage mutants-ci
 
 lint:
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module phc_top

@@ -1,15 +1,19 @@
 #!/usr/bin/env bash
 # run the top-level test list in parallel; known issues are reported but do not fail the run
+# an optional sixth argument names a folder for the coverage data of a coverage build
 set -u
-bin=$1 list=$2 known=$3 out=$4 jobs=$5
+bin=$1 list=$2 known=$3 out=$4 jobs=$5 cov=${6:-}
 mkdir -p "$out"
 [ -x "$bin" ] || { echo "missing testbench binary $bin"; exit 1; }
 [ -f "$list" ] || { echo "missing test list $list"; exit 1; }
 
 run_one() {
-  local bin=$1 out=$2 name=$3 seed=$4
+  local bin=$1 out=$2 cov=$3 name=$4 seed=$5
   local log="$out/${name}_${seed}.log"
-  timeout 900 "$bin" +TEST="$name" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
+  local cov_arg=()
+  [ -n "$cov" ] && cov_arg=(+verilator+coverage+file+"$cov/${name}_${seed}.dat")
+  timeout 900 "$bin" +TEST="$name" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    "${cov_arg[@]}" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -qE '^[1-9][0-9]* passed, 0 failed' "$log"; then
     echo "PASS $name $seed"
@@ -20,7 +24,7 @@ run_one() {
 export -f run_one
 
 grep -v '^\s*#' "$list" | awk 'NF>=2 {print $1, $2}' \
-  | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1" "$2" "$3"' "$bin" "$out" \
+  | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1" "$2" "$3" "$4"' "$bin" "$out" "$cov" \
   | sort > "$out/results.txt"
 
 pass=0 fail=0 kfail=0

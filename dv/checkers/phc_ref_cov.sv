@@ -45,9 +45,13 @@ module phc_ref_cov (
     }
   endgroup
 
-  // debt reaching the postpone bound P or minus the pull-in bound
-  covergroup cg_ref_debt with function sample (bit pull_in, int bound);
-    cp_kind: coverpoint pull_in {bins postpone_at_bound = {0}; bins pull_in_at_bound = {1};}
+  // debt reaching the claim level max(P - 1, 1), the postpone bound P or minus the pull-in bound
+  covergroup cg_ref_debt with function sample (int kind, int bound);
+    cp_kind: coverpoint kind {
+      bins claim_level = {0};
+      bins postpone_at_bound = {1};
+      bins pull_in_at_bound = {2};
+    }
     cp_bound: coverpoint bound {bins one = {1}; bins middle = {[2 : 7]}; bins eight = {8};}
     x_kind_bound: cross cp_kind, cp_bound;
   endgroup
@@ -80,6 +84,7 @@ module phc_ref_cov (
   wire signed [5:0] debt_wide = {phc_ref_debt_q[4], phc_ref_debt_q};
   wire signed [5:0] post_wide = {2'b00, phc_ref_post};
   wire signed [5:0] pull_wide = {2'b00, phc_ref_pull};
+  wire signed [5:0] claim_wide = (phc_ref_post > 4'd2) ? post_wide - 6'sd1 : 6'sd1;
   wire signed [5:0] debt_before = {debt_q[4], debt_q};
 
   always @(posedge clk or negedge rst_n) begin
@@ -96,11 +101,13 @@ module phc_ref_cov (
         cov_ref_command.sample(scheme, phc_ref_claimed_q, phc_ref_debt_step[4]);
       if (phc_ref_grant_close) cov_ref_force.sample(scheme);
 
+      if (phc_ref_active && debt_wide == claim_wide && debt_before != claim_wide)
+        cov_ref_debt.sample(0, int'(phc_ref_post));
       if (phc_ref_active && debt_wide == post_wide && debt_before != post_wide)
-        cov_ref_debt.sample(1'b0, int'(phc_ref_post));
+        cov_ref_debt.sample(1, int'(phc_ref_post));
       if (phc_ref_active && phc_ref_pull != 4'd0 && debt_wide == -pull_wide &&
           debt_before != -pull_wide)
-        cov_ref_debt.sample(1'b1, int'(phc_ref_pull));
+        cov_ref_debt.sample(2, int'(phc_ref_pull));
       if (phc_ref_cont_q != cont_q) cov_ref_cont.sample(phc_ref_cont_q);
 
       if (phc_ref_active && phc_temp_hot && !hot_q)

@@ -1001,6 +1001,7 @@ module phc_tb_top;
   `include "phc_tests_sched.svh"
   `include "phc_tests_power.svh"
   `include "phc_tests_regs.svh"
+  `include "phc_tests_cover.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -1051,6 +1052,7 @@ module phc_tb_top;
         sched_tests(test_name, found);
         if (!found) power_tests(test_name, found);
         if (!found) regs_tests(test_name, found);
+        if (!found) cover_tests(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase
