@@ -9,3 +9,4 @@ dv/checkers/phc_fe_cov.sv
 dv/checkers/phc_fpu_cov.sv
 dv/checkers/phc_ref_cov.sv
 dv/checkers/phc_rrp_cov.sv
+dv/checkers/phc_sch_cov.sv
