@@ -22,3 +22,4 @@ describe each unit as built, and the design review records the faults found in t
    microarch/regs
    microarch/lib
    design_review
+   verification_plan

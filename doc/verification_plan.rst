@@ -1,0 +1,469 @@
+Verification plan
+=================
+
+The block is verified at the top level in a class-based SystemVerilog testbench run in Verilator. An AXI
+master and an APB driver apply directed and constrained-random traffic. The scoreboard compares every R beat
+and B response with a transaction-level reference memory written from the interface specification. Two
+device models, one per pseudo-channel, check every PHY command against the bank state and the active timing
+table, store the write data, return read data at RL and check that each bank is refreshed often enough from
+the nanosecond figures. Bound checkers in ``dv/checkers`` carry the concurrent assertions of each unit. The
+tracker has a unit testbench of its own, and the refresh engine's debt bound and forced-close progress are
+proved in SymbiYosys.
+
+A test is one task of the testbench, selected by name, and runs on the seeds of its line in a test list
+(``dv/tests.list`` and ``dv/tests_*.list``). The directed tests of the cover points below that no other test
+reached are in ``dv/tests_cover.list``.
+
+Cover points
+------------
+
+Cover points are SystemVerilog covergroups with plain coverpoints and plain crosses, so every bin is a
+coverage point of Verilator's user coverage. Port and device events are sampled in the testbench
+(``phc_tb_cov`` and the device model), and internal events in covergroups bound into the units
+(``phc_<unit>_cov``). A bin is named covergroup, coverpoint and bin, for example
+``cg_fpu_reset.cp_state.pd``. Covergroups merge over instances, so points that differ per pseudo-channel
+carry the pseudo-channel as a coverpoint of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Covergroup
+     - Bins
+   * - ``cg_phy_row``, ``cg_phy_col``
+     - Every row and column command type, crossed with the pseudo-channel
+   * - ``cg_spacing_exact``
+     - Every spacing of the timing rules met at exactly its minimum, from the device model's checks
+   * - ``cg_axi_burst``
+     - FIXED, INCR and WRAP against every size and against the length classes 1, 2 to 16, 17 to 255 and
+       256 beats, for reads and writes
+   * - ``cg_axi_resp``
+     - OKAY and DECERR on R and on B
+   * - ``cg_axi_stall``
+     - AR, AW and W held off by the port, R and B held off by the master, each for 1 to 15 cycles and for
+       16 or more
+   * - ``cg_fe_map``
+     - Both mapping modes with the hash off and on, at every unit sent to a queue
+   * - ``cg_fe_limit``
+     - Reorder buffer full and write data buffer full per pseudo-channel, AR and AW FIFOs full, 16 write
+       bursts awaiting B, and a switch freezing the port inside a read or a write burst
+   * - ``cg_rrp_event``
+     - Issued-read FIFO full per pseudo-channel, orphan beats per pseudo-channel, output queue full with
+       RREADY low
+   * - ``cg_ref_command``
+     - REFab and REFpb by mode and order (all-bank, per-bank fixed, per-bank idle-first), claimed or
+       opportunistic, and pulled in
+   * - ``cg_ref_force``
+     - A force-closing PRE or PREA in each mode and order
+   * - ``cg_ref_debt``, ``cg_ref_cont``
+     - Debt reaching the claim level max(P − 1, 1), reaching P and reaching minus the pull-in bound, for
+       bounds of 1, 2 to 7 and 8; continuous mode turning on and off
+   * - ``cg_ref_temp``
+     - The synchronized temperature flag rising in the first and in the second half of the interval, in
+       each refresh mode
+   * - ``cg_fpu_switch``
+     - Every ordered pair of points, the same point included, with the debt paid and with debt outstanding
+       at the start of the switch
+   * - ``cg_fpu_power``
+     - PDE issued, entry abandoned before PDE, and power-down ended by a valid at the port, by work in the
+       front end or queues alone, by the debt and by a switch request
+   * - ``cg_fpu_reset``
+     - Reset asserted in every state of the frequency and power unit
+   * - ``cg_sch_queue``, ``cg_sch_batch``, ``cg_sch_issue``
+     - Read and write queues full, each reason a batch switches to writes or to reads, RAW and WAW links,
+       a promoted head taking its column command or its PRE
+
+``make coverage`` builds the testbench with line, branch and user coverage, runs every test list with the
+verdicts of ``make test``, merges the data files with ``verilator_coverage`` and reports every bin with its
+hit count in ``build/coverage/cover_points.txt``. It fails when a test fails, when a passing test wrote no
+coverage data, when line or branch coverage of ``rtl/`` is below 90%, or when a bin is neither hit nor listed
+in ``dv/coverage_exclusions.list`` with a reason. An exclusion that names no bin fails as well. A failing
+run ends in ``$fatal`` and writes no data, so the runs of a known issue add nothing to the figures.
+
+Exclusions
+~~~~~~~~~~
+
+The excluded bins are those that the specification or AXI4 rules out:
+
+* FIXED bursts longer than 16 beats and WRAP bursts of other lengths than 2, 4, 8 and 16 are outside AXI4,
+  and the address sequence of an illegal WRAP is unspecified, so the reference memory cannot check one.
+* Power-down never ends through work in the front end or queues alone, because that work arrives through a
+  valid at the port, which ends power-down first.
+* SRX never follows SRE by exactly tCKESR, because the clock-change handshake starts only after tCKESR.
+* A read is never exactly RL + 2 before PDE or SRE, because both wait for the issued-read FIFOs to empty.
+* The debt reaches P only for P of one. A claim starts at max(P − 1, 1), and the debt-bound constraints make
+  it end before the next tick. The test ``pd_hold_debt_bound`` breaks this through the power-down hold (see
+  `Known weaknesses`_).
+
+Features and rules
+------------------
+
+Clocking, reset and initialization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Readies low in reset and until INIT_DONE, request waiting through reset accepted at the first
+       accepting cycle
+     - ``reset_mid_traffic``, ``reset_at_point1``, ``reset_at_point2`` (testbench reset guard)
+     - ``cg_fpu_reset``
+   * - Initialization handshake to point 0 from any point, device reset hold, MR0 to MR7
+     - ``reset_at_point1``, ``reset_at_point2``, ``mrs_values``
+     - ``cg_phy_row`` (MRS)
+   * - Stale acknowledge of a cut handshake never taken as a grant
+     - ``reset_in_handshake``
+     - ``cg_fpu_reset.cp_state.init_clock``, ``sr_clock``
+   * - Reset in every sequencer state, then a write and a read checked
+     - ``cover_reset_states``, ``reset_in_srx``
+     - ``cg_fpu_reset``
+   * - APB answers from the first cycle after the internal reset, PREADY low in reset
+     - ``regs_first_cycle``
+     -
+
+AXI port
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Every burst type, size and legal length, one unit per beat
+     - ``rand_mixed``, ``decerr_mixed``, ``switch_long_burst``
+     - ``cg_axi_burst``
+   * - W accepted in AW order, not in the AW cycle, B in AW order across IDs
+     - ``rand_mixed``, ``write_b_readback`` (scoreboard order)
+     - ``cg_axi_resp``
+   * - Per-ID read order, interleave across IDs, RLAST
+     - ``rand_mixed``, ``single_id_stream``
+     -
+   * - DECERR at bit 30 or 31, no DRAM access, in place in its ID, ERR.DECERR
+     - ``decerr_mixed``, ``regs_w1c``
+     - ``cg_axi_resp`` (DECERR on R and B)
+   * - Ordering table of the specification (same unit, read after B, refresh, switch, power-down)
+     - ``write_b_readback``, ``insert_race``, ``switch_all_pairs``, ``pd_late_request``
+     - ``cg_fpu_switch``, ``cg_fpu_power``
+
+Address mapping
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Mode 0 and mode 1, each selector bit XORed with the parity of its masked row bits
+     - ``cover_map_modes``, ``rand_mixed`` (odd seeds)
+     - ``cg_fe_map``
+   * - New mapping only at a configuration load
+     - ``switch_all_pairs``
+     - ``cg_fe_map``
+
+PHY commands and timing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Every row and column command type on both pseudo-channels, at most one of each per cycle, never to
+       one bank in one cycle
+     - every test (device model)
+     - ``cg_phy_row``, ``cg_phy_col``
+   * - Write beats at WL and WL + 1, read beats at RL and RL + 1
+     - every test (device model)
+     -
+   * - Every spacing of the timing rules, never a cycle early
+     - every test (device model), ``timing_boundary`` (tables at their limits), tracker unit testbench
+     - ``cg_spacing_exact``
+   * - Internal precharge of RDA and WRA at the first legal cycle
+     - tracker unit testbench, ``insert_race``
+     - ``cg_phy_col`` (RDA, WRA)
+   * - Bank state rules, only PDX in power-down, only SRX in self-refresh
+     - every test (device model)
+     - ``cg_phy_row`` (PDE, PDX, SRE, SRX)
+
+Refresh
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Interval N − 1, halved while hot, retention from nanoseconds
+     - ``ref_rounding``, ``ref_temp_mid_window``, every test (device model)
+     - ``cg_ref_temp``
+   * - Debt between minus the pull-in bound and P
+     - ``postpone_p1``, ``regs_pullin_gap``, ``debt_bound`` proofs
+     - ``cg_ref_debt``
+   * - Opportunistic refresh only when the target is idle, pull-in counted
+     - ``refresh_counters_match``, ``regs_counters``
+     - ``cg_ref_command``
+   * - Claim at max(P − 1, 1) or in continuous mode, REFWAIT, forced close, PRE or PREA then REF
+     - ``ref_rowhit_hold``, ``ref_hot_max_wait``, ``insert_race``, progress proofs
+     - ``cg_ref_command``, ``cg_ref_force``
+   * - Continuous mode with hysteresis
+     - ``refresh_counters_match``
+     - ``cg_ref_cont``
+   * - Per-bank round, fixed and idle-first order, banks inside tRFCpb skipped
+     - ``idle_first_trfcpb``, ``idle_first_order``, ``refresh_counters_match``
+     - ``cg_ref_command``
+   * - Mode off
+     - ``perf_refresh_cost``, ``cover_pd_exits``
+     -
+   * - Debt bound and forced-close bound across a power-down hold
+     - ``pd_hold_debt_bound`` (fails, see `Known weaknesses`_)
+     - ``cg_fpu_power`` (exit by debt)
+   * - Counters REFAB, REFPB, FORCE, PULLIN, CONT and their clear
+     - ``regs_counters``, ``refresh_counters_match``
+     -
+
+Frequency switch and power states
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Switch sequence, every pair of points, same-point reload
+     - ``switch_all_pairs``, ``cover_switch_pairs``, ``switch_new_table``
+     - ``cg_fpu_switch``
+   * - Drain with refresh running, debt paid before PREA and SRE
+     - ``switch_with_debt``, ``cover_switch_pairs``
+     - ``cg_fpu_switch`` (owed)
+   * - Port frozen between units, partial bursts kept, R and B flowing
+     - ``switch_long_burst``, ``switch_copy_engine``
+     - ``cg_fe_limit`` (freeze bins)
+   * - START refused during initialization, during a switch, and with target 3
+     - ``switch_busy_error``, ``regs_pslverr``, ``smoke``
+     -
+   * - Idle power-down entry, abandoned entry, exit causes, tPD and tXP
+     - ``pd_late_request``, ``pd_late_request_w``, ``pd_after_access``, ``cover_pd_exits``
+     - ``cg_fpu_power``, ``cg_spacing_exact`` (tPD, tXP)
+   * - Temperature flag changes inside self-refresh and power-down
+     - ``temp_in_sr_pd``
+     - ``cg_ref_temp``
+
+Scheduler and read return path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Batch switch at the watermarks, the age cap of either queue, no progress and a linked read
+     - ``write_flood_read``, ``write_starve_turnaround``, ``write_b_readback_minbatch``, ``rand_mixed``
+     - ``cg_sch_batch``
+   * - RAW and WAW links, a linked entry waits for its write
+     - ``write_b_readback``, ``insert_race``
+     - ``cg_sch_issue``
+   * - Promoted head takes its column or its PRE past younger hits
+     - ``promoted_miss``, ``promoted_read_write_stream``
+     - ``cg_sch_issue``
+   * - Insert in the cycle of an RDA, ACT or PRE to its bank
+     - ``insert_race``
+     -
+   * - Per-ID return order, one beat per cycle, orphan beats dropped
+     - ``single_id_stream``, ``regs_w1c``
+     - ``cg_rrp_event``
+   * - Bandwidth and latency targets
+     - ``perf_seq_read``, ``perf_rand_read``, ``perf_refresh_cost``, ``perf_latency``
+     -
+
+Register file
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - Rule
+     - Tests
+     - Cover points
+   * - Reset values, access types, byte strobes, unmapped offsets with PSLVERR
+     - ``regs_reset_values``, ``regs_access``, ``regs_pslverr``
+     -
+   * - ERR set and W1C, an event in the clearing cycle kept
+     - ``regs_w1c``
+     - ``cg_rrp_event`` (orphan)
+   * - START with and without the POINT lane, POINT written during a switch
+     - ``switch_busy_error``
+     - ``cg_fpu_switch``
+   * - STATUS, DEBT and the refresh counters against the device models, counter clear
+     - ``regs_counters``, ``refresh_counters_match``, ``switch_with_debt``
+     - ``cg_ref_debt``
+   * - Tables and configuration taken at a configuration load only, mode registers written after it
+     - ``switch_new_table``, ``mrs_values``, ``mode_change_pullin``
+     - ``cg_fpu_switch``
+   * - Register header against the hardware
+     - ``regs_header``
+     -
+
+Limits
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - Limit
+     - Tests
+     - Cover points
+   * - Read queue (64) and write queue (32) full
+     - ``full_queues``, ``write_flood_read``
+     - ``cg_sch_queue``
+   * - Reorder buffer full, so the front end stalls
+     - ``full_queues``, ``switch_long_burst``
+     - ``cg_fe_limit.cp_limit.rob_full_pc0``, ``rob_full_pc1``
+   * - Write data buffer full, so W is held
+     - ``full_queues``
+     - ``cg_fe_limit.cp_limit.wdb_full_pc0``, ``wdb_full_pc1``
+   * - Issued-read FIFO full, so the scheduler holds reads
+     - ``cover_irf_full`` (RL of 63)
+     - ``cg_rrp_event.cp_kind.irf_full_pc0``, ``irf_full_pc1``
+   * - RREADY held low, BREADY held low
+     - ``full_queues``, ``switch_long_burst``
+     - ``cg_axi_stall`` (R and B long stalls), ``cg_rrp_event.cp_kind.output_full_rready_low``
+   * - 16 write bursts awaiting B, AR and AW FIFOs full
+     - ``full_queues``
+     - ``cg_fe_limit``
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - Case
+     - Tests
+     - Cover points
+   * - A row-hit stream holding a bank that refresh needs
+     - ``ref_rowhit_hold``, ``insert_race``
+     - ``cg_ref_force``, ``cg_ref_command`` (claimed)
+   * - A frequency switch with refresh debt outstanding
+     - ``switch_with_debt``, ``cover_switch_pairs``
+     - ``cg_fpu_switch`` (owed, every pair)
+   * - The temperature flag rising mid-window
+     - ``ref_temp_mid_window``, ``rand_mixed``, ``timing_boundary``
+     - ``cg_ref_temp``
+   * - A write-to-read turnaround into a bank just refreshed
+     - ``wtr_after_refresh``
+     - ``cg_spacing_exact`` (tRFCpb, WL + 2 + tWTR)
+   * - Reset during self-refresh exit
+     - ``reset_in_srx``, ``cover_reset_states``
+     - ``cg_fpu_reset.cp_state.srx``
+
+Design review cases
+-------------------
+
+Each case of the design review is covered by the tests and runs named there. The cover points that show
+the case happened are listed here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - Case
+     - Tests
+     - Cover points
+   * - 1
+     - ``pd_late_request``, ``pd_late_request_w``
+     - ``cg_fpu_power`` (entry abandoned, exit by a valid)
+   * - 2
+     - ``pd_after_access``
+     - ``cg_spacing_exact`` (RL + 2, WL + 2 + tWR)
+   * - 3
+     - ``write_b_readback``, ``write_b_readback_minbatch``
+     - ``cg_sch_batch`` (linked read), ``cg_sch_issue`` (RAW link)
+   * - 4
+     - ``write_flood_read``
+     - ``cg_sch_batch`` (read age cap)
+   * - 5
+     - ``promoted_miss``, ``promoted_read_write_stream``
+     - ``cg_sch_issue`` (promoted PRE and column)
+   * - 6
+     - ``insert_race``
+     - ``cg_phy_col`` (RDA)
+   * - 7
+     - ``switch_long_burst``
+     - ``cg_fe_limit`` (freeze inside a burst)
+   * - 8
+     - ``postpone_p1``, ``make formal``
+     - ``cg_ref_debt`` (P of one)
+   * - 9
+     - ``reset_at_point1``, ``reset_at_point2``, ``reset_in_srx``, ``reset_in_handshake``
+     - ``cg_fpu_reset``
+   * - 10
+     - ``perf_latency``
+     -
+   * - 11
+     - ``ref_hot_max_wait``, ``make formal``
+     - ``cg_ref_temp``, ``cg_ref_force``
+   * - 12
+     - ``make synth``
+     -
+   * - R1
+     - ``ref_rounding``
+     -
+   * - R2
+     - ``switch_copy_engine``
+     - ``cg_fpu_switch``
+   * - R3
+     - ``reset_in_handshake``
+     - ``cg_fpu_reset.cp_state.sr_clock``
+   * - R4
+     - ``write_starve_turnaround``
+     - ``cg_sch_batch`` (write age cap)
+   * - R5
+     - ``mode_change_pullin``
+     - ``cg_ref_debt`` (pull-in at its bound)
+   * - R6
+     - ``idle_first_trfcpb``
+     - ``cg_ref_command`` (idle-first)
+   * - D1
+     - ``promoted_read_write_stream``
+     - ``cg_sch_issue``
+   * - D2
+     - ``timing_boundary``
+     - ``cg_spacing_exact`` (tRAS)
+   * - D3
+     - tracker unit testbench
+     - ``cg_phy_col`` (RDA, WRA)
+   * - D4
+     - ``idle_first_trfcpb``, ``timing_boundary``
+     - ``cg_spacing_exact`` (tRFCpb)
+   * - D5
+     - ``timing_boundary``, ``make formal``
+     - ``cg_spacing_exact`` (tRRD_S, tRREFD)
+
+Known weaknesses
+----------------
+
+The register constraints bound a claim by REFWAIT, the closing time, tRP and the refresh spacing, but not by
+the power-down hold. A tick that ends power-down raises a claim that waits for PDX, tPD after PDE, and then
+for tXP. With tPD of 100 cycles, P of 2 and the halved interval at point 0, every listed constraint holds and
+the refresh checker's forced-close bound fails at the first exit. By the same reasoning, further ticks in
+that wait can take the debt past P. The test stops at the first failed assertion and does not show this. The test ``pd_hold_debt_bound`` is listed as a known issue. A constraint on tPD + tXP, or a design
+that leaves power-down before the debt reaches the claim level, would close it.

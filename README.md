@@ -42,9 +42,11 @@ The design is hand-written Verilog-2005 with a class-based SystemVerilog testben
 
 ## Build and test
 
-The test command is `make ci`, which runs `make lint`, `make elab`, `make test` (with the tracker unit
+The test command is `make ci`, which runs `make lint`, `make elab`, `make unit` (the tracker unit
 testbench), `make formal`, `make coverage` and `make mutants-ci` (the planted faults of every unit but the
-refresh engine, see the known issues). `.ci/run` installs what is missing and calls it. Other targets are
+refresh engine, see the known issues). `make coverage` runs every test list on the coverage build and judges
+each run as `make test` does, so `make ci` builds the testbench and runs the lists once. `make test` runs the
+same lists on the plain build. `.ci/run` installs what is missing and calls it. Other targets are
 `make mutants` (all 30 planted faults), `make model` (needs the Debian package rumur) and `make synth` (needs
 the OpenROAD flow in `$FLOW_HOME`). Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys are
 used.
@@ -64,9 +66,10 @@ Peak is one 512-bit R beat per cycle.
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement | not negative | +563.7 ps | `make synth` |
 | cells and flops of the whole design | | 235,448 and 24,091 | `make synth` |
 | refresh proofs: debt bound, forced-close progress, claim implies a permitted REF, per mode | proved | all pass, k-induction at depth 8 | `make formal` |
-| top-level test runs on fixed seeds, with the tracker unit testbench | all pass | 70 of 71, the other listed below | `make test` |
+| top-level test runs on fixed seeds | all pass | 76 of 78, the other two listed below | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 27 killed, 2 waived, 1 survivor | `make mutants` |
-| line and branch coverage of `rtl/`, over Verilator's coverage points (1,048 line and 379 branch points) | 90% each | 99.4% line, 98.4% branch | `make coverage` |
+| line and branch coverage of `rtl/`, over Verilator's coverage points (1,056 line and 379 branch points) | 90% each | 99.4% line, 98.4% branch | `make coverage` |
+| cover points of the verification plan, as covergroup bins | every bin hit or excluded with a reason | 268 of 278 hit, 10 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 
 With the reference device's short tFAW and tRRD, random 64-byte reads are limited by the data bus and not
 by activations, which is why the random figure is close to the sequential one.
@@ -94,8 +97,16 @@ Each line is a missed target, a weakness or an item not yet built, with its reas
   load after fanout buffering, so wire delay is not in the +563.7 ps figure.
 - The design has about 24,100 flops against the architecture's budget of about 17,000, and the two
   schedulers are two thirds of the cells. The 64-entry collapsing read queues are the main cost.
-- The test plan's cover points are not written as covergroups yet, so `make coverage` reports line and
-  branch coverage only. The one exclusion is the register file's elaboration-time functions.
+- Ten cover-point bins are excluded with their reasons in `dv/coverage_exclusions.list`: AXI4 lengths that
+  the protocol forbids, and events the design or the register constraints rule out (power-down ended by
+  front-end work alone, SRX exactly tCKESR after SRE, a read exactly RL + 2 before PDE or SRE, the debt
+  reaching P for P above one). The one exclusion from line and branch coverage is the register file's
+  elaboration-time functions.
+- The new test `pd_hold_debt_bound` fails (listed in `dv/known_issues.list`). No register constraint bounds
+  tPD and tXP against the refresh interval. With tPD of 100, P of 2 and the halved interval at point 0, the
+  claim raised by the tick that ends power-down waits for PDX past the forced-close bound, and further ticks
+  in that wait can take the debt past P. The specification needs a constraint on tPD + tXP, or the design
+  must leave power-down before the debt reaches the claim level.
 - The refresh proofs hold at small sizes only (REFWAIT up to 3, tRFCab up to 7, tREFI up to 60 cycles, tRRD_S
   up to 3) by k-induction at depth 8.
 - The scheduler checker bounds the wait of a read past the age cap by 1,024 cycles in which the scheduler is
