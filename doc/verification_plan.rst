@@ -464,6 +464,7 @@ Known weaknesses
 The register constraints bound a claim by REFWAIT, the closing time, tRP and the refresh spacing, but not by
 the power-down hold. A tick that ends power-down raises a claim that waits for PDX, tPD after PDE, and then
 for tXP. With tPD of 100 cycles, P of 2 and the halved interval at point 0, every listed constraint holds and
-the refresh checker's forced-close bound fails at the first exit. By the same reasoning, further ticks in
-that wait can take the debt past P. The test stops at the first failed assertion and does not show this. The test ``pd_hold_debt_bound`` is listed as a known issue. A constraint on tPD + tXP, or a design
+the refresh checker's forced-close bound fails at the first exit. Further ticks in that wait take the debt
+past P, and the debt-bound assertion fails about 130 cycles later when the run continues past the first
+failure (``+verilator+error+limit``). The test ``pd_hold_debt_bound`` is listed as a known issue. A constraint on tPD + tXP, or a design
 that leaves power-down before the debt reaches the claim level, would close it.
