@@ -1,6 +1,5 @@
-  // Directed tests for cover points that the other tests do not reach. The sequencer state of the
-  // frequency and power unit is read only to time the stimulus; every expected value comes from
-  // the scoreboard and the device models.
+  // The sequencer state of the frequency and power unit is read only to time the stimulus. Every
+  // expected value comes from the scoreboard and the device models.
   localparam int CV_STATE_LIMIT = 200_000;
   localparam int CV_INIT_HOLD = 200;
 
