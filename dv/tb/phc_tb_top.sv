@@ -1002,6 +1002,7 @@ module phc_tb_top;
   `include "phc_tests_power.svh"
   `include "phc_tests_regs.svh"
   `include "phc_tests_age.svh"
+  `include "phc_tests_cover.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -1053,6 +1054,7 @@ module phc_tb_top;
         if (!found) power_tests(test_name, found);
         if (!found) regs_tests(test_name, found);
         if (!found) age_tests(test_name, found);
+        if (!found) cover_tests(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase
