@@ -6,6 +6,7 @@ VERILATOR ?= verilator
 # optimisation of the testbench build, lowered for the planted-fault builds
 VL_OPT ?=
 TB_BIN := $(BUILD)/dv/obj/phc_tb
+COV_BIN := $(BUILD)/cov/obj/phc_tb
 export TMPDIR := /tmp
 
 RTL_F := rtl/phc_top.f
@@ -14,12 +15,11 @@ SYN_F := syn/asap7/asap7.f
 MACRO_SIM := syn/asap7/sim/fakeregfile_64x64.v
 TB_F := -f dv/tb/dev.f -f dv/tb/tb.f -f dv/tb/regs_dpi.f -f dv/checkers/checkers.f
 
-.PHONY: all ci lint test unit unit-btt elab model formal coverage mutants mutants-ci synth clean tb
+.PHONY: all ci lint test test-plain unit unit-btt elab model formal coverage mutants mutants-ci synth clean tb
 
 all: lint elab test
 
-# the coverage run judges every test as make test does, so ci runs the test lists once
-ci: lint elab unit formal coverage mutants-ci
+ci: lint elab test formal coverage mutants-ci
 
 lint:
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module phc_top
@@ -27,19 +27,39 @@ lint:
 	slang --top phc_top -Irtl/include -f $(RTL_F) -q
 	slang --top phc_top -Irtl/include -f $(SYN_F) $(MACRO_SIM) -q
 
+TB_DEPS := $(shell find rtl dv/tb dv/checkers sw -name '*.v' -o -name '*.sv' -o -name '*.svh' -o -name '*.vh' -o -name '*.f' -o -name '*.c' -o -name '*.h')
+TESTS := $(BUILD)/tests
+
+# testbench build: $(1) output folder, $(2) extra Verilator options
+define tb_build
+	mkdir -p $(1)
+	$(VERILATOR) --cc --exe --main --timing --assert -Wall -Wno-fatal $(2) -Irtl/include -f $(RTL_F) $(TB_F) \
+	  --top-module phc_tb_top -Mdir $(1) -o phc_tb > $(1)/build.log 2>&1 \
+	  || (tail -40 $(1)/build.log; exit 1)
+	$(MAKE) -C $(1) -f Vphc_tb_top.mk -f $(CURDIR)/scripts/tb_build.mk -j $(JOBS) \
+	  $(if $(VL_OPT),OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)) \
+	  >> $(1)/build.log 2>&1 || (tail -40 $(1)/build.log; exit 1)
+endef
+
 tb: $(TB_BIN)
 
-$(TB_BIN): $(shell find rtl dv/tb dv/checkers sw -name '*.v' -o -name '*.sv' -o -name '*.svh' -o -name '*.vh' -o -name '*.f' -o -name '*.c' -o -name '*.h')
-	mkdir -p $(BUILD)/dv/obj
-	$(VERILATOR) --cc --exe --main --timing --assert -Wall -Wno-fatal -Irtl/include -f $(RTL_F) $(TB_F) \
-	  --top-module phc_tb_top -Mdir $(BUILD)/dv/obj -o phc_tb > $(BUILD)/dv_build.log 2>&1 \
-	  || (tail -40 $(BUILD)/dv_build.log; exit 1)
-	$(MAKE) -C $(BUILD)/dv/obj -f Vphc_tb_top.mk -f $(CURDIR)/scripts/tb_build.mk -j $(JOBS) \
-	  $(if $(VL_OPT),OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)) \
-	  >> $(BUILD)/dv_build.log 2>&1 || (tail -40 $(BUILD)/dv_build.log; exit 1)
+$(TB_BIN): $(TB_DEPS)
+	$(call tb_build,$(BUILD)/dv/obj,)
 
-test: $(TB_BIN) unit
-	cat dv/tests.list dv/tests_*.list > $(BUILD)/all_tests.list 2>/dev/null; scripts/run_tests.sh $(TB_BIN) $(BUILD)/all_tests.list dv/known_issues.list $(BUILD)/tests $(JOBS)
+$(COV_BIN): $(TB_DEPS)
+	$(call tb_build,$(BUILD)/cov/obj,--coverage-line --coverage-user)
+
+# every test list on the coverage build, so that make coverage reads the data of these runs
+test: $(COV_BIN) unit
+	rm -rf $(TESTS)
+	mkdir -p $(TESTS)/cov
+	cat dv/tests.list dv/tests_*.list > $(BUILD)/all_tests.list
+	scripts/run_tests.sh $(COV_BIN) $(BUILD)/all_tests.list dv/known_issues.list $(TESTS) $(JOBS) $(TESTS)/cov
+
+# the same lists on the plain build, faster where coverage is not wanted
+test-plain: $(TB_BIN) unit
+	cat dv/tests.list dv/tests_*.list > $(BUILD)/all_tests.list
+	scripts/run_tests.sh $(TB_BIN) $(BUILD)/all_tests.list dv/known_issues.list $(BUILD)/tests-plain $(JOBS)
 
 unit: unit-btt
 
@@ -62,8 +82,8 @@ model:
 formal:
 	scripts/run_formal.sh $(BUILD)/formal $(JOBS)
 
-coverage:
-	JOBS=$(JOBS) scripts/run_coverage.sh $(BUILD)/coverage
+coverage: test
+	scripts/run_coverage.sh $(TESTS)
 
 mutants:
 	scripts/mutants.sh run dv/mutants.tsv $(BUILD)/mutants $(JOBS)

@@ -1,38 +1,21 @@
 #!/usr/bin/env bash
-# line and branch coverage of rtl/ and the test plan's cover points over every test list
-# the runs are judged as in make test, so a failing test fails this target too
+# line and branch coverage of rtl/ and the test plan's cover points, from the data of the make test runs
 set -u
-out=${1:?usage: run_coverage.sh <outdir>}
-jobs=${JOBS:-$(nproc)}
-tb_list=${TB_LIST:-dv/tb/tb.f}
+out=${1:?usage: run_coverage.sh <test output folder>}
 exclusions=${COVER_EXCLUSIONS:-dv/coverage_exclusions.list}
 line_target=90
 branch_target=90
-export TMPDIR=/tmp
-rm -rf "$out/runs"
-mkdir -p "$out/runs"
 [ -f "$exclusions" ] || { echo "missing cover-point exclusion list $exclusions"; exit 1; }
-
-verilator --cc --exe --main --timing --assert -Wno-fatal --coverage-line --coverage-user -Irtl/include \
-  -f rtl/phc_top.f -f dv/tb/dev.f -f "$tb_list" -f dv/checkers/checkers.f -f dv/tb/regs_dpi.f \
-  --top-module phc_tb_top -Mdir "$out/obj" -o phc_tb > "$out/build.log" 2>&1 \
-  || { tail -30 "$out/build.log"; exit 1; }
-make -C "$out/obj" -f Vphc_tb_top.mk -f "$(pwd)/scripts/tb_build.mk" -j "$jobs" >> "$out/build.log" 2>&1 \
-  || { tail -30 "$out/build.log"; exit 1; }
-
-# every test of every list, coverage written by each run
-cat dv/tests.list dv/tests_*.list > "$out/all_tests.list"
-scripts/run_tests.sh "$out/obj/phc_tb" "$out/all_tests.list" dv/known_issues.list "$out/runs" "$jobs" \
-  "$out/runs"
-tests_rc=$?
+[ -f "$out/results.txt" ] || { echo "no test results in $out, run make test first"; exit 1; }
+tests_rc=0
 
 # a failing run ends in $fatal and writes no data, so every passing run must have written its file
-for run in $(awk '$1 == "PASS" {print $2 "_" $3}' "$out/runs/results.txt"); do
-  [ -f "$out/runs/$run.dat" ] || { echo "passing run $run wrote no coverage data"; tests_rc=1; }
+for run in $(awk '$1 == "PASS" {print $2 "_" $3}' "$out/results.txt"); do
+  [ -f "$out/cov/$run.dat" ] || { echo "passing run $run wrote no coverage data"; tests_rc=1; }
 done
-echo "$(find "$out/runs" -name '*.dat' | wc -l) coverage data files from $(wc -l < "$out/runs/results.txt") test runs"
+echo "$(find "$out/cov" -name '*.dat' | wc -l) coverage data files from $(wc -l < "$out/results.txt") test runs"
 
-verilator_coverage --write "$out/merged.dat" "$out"/runs/*.dat || exit 1
+verilator_coverage --write "$out/merged.dat" "$out"/cov/*.dat || exit 1
 
 verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" || exit 1
 
