@@ -16,8 +16,8 @@ from a free-running count.
 
 Stamp differences are exact while entries are less than 4,096 cycles apart. Because the queue is in age
 order, the entries that have waited 4,096 cycles or more are always the first ones, and each queue keeps
-their number (``phc_sch_q_old_count_q``). The first younger entry is compared with the count once per
-cycle and joins the old ones when its age reaches 4,096. An old head is always past the age cap, whose
+their number (``phc_sch_q_old_count_q``). Every cycle the stamp of the first younger entry is compared
+with the free-running count, and the entry joins the old ones when its age reaches 4,096. An old head is always past the age cap, whose
 largest value is 4,095. An entry counts as older than the other queue's head when it is old and that head
 is not, or, when neither is old, by the sign of the 13-bit stamp difference. Between two old entries
 neither counts as older, which only lets a promoted head precharge without waiting for the other one's
@@ -77,6 +77,6 @@ arrive together. The front end alternates between its read and write paths to ke
 
 A batch turns for the other queue's age cap or watermark as soon as it has its minimum of column commands,
 whether or not its own promoted head has issued. The wait bound of the specification therefore counts one
-batch of the other queue, and it is exceeded when the other queue holds more older hits to the promoted
-head's bank than MIN_BATCH, or when younger entries of the batch in other banks reach the minimum first.
-No test builds either case yet.
+batch of the other queue. By reasoning, it can be exceeded when the other queue holds more older hits to
+the promoted head's bank than MIN_BATCH, or when younger entries of the batch in other banks reach the
+minimum first. No test builds either case yet.
