@@ -14,7 +14,7 @@ SYN_F := syn/asap7/asap7.f
 MACRO_SIM := syn/asap7/sim/fakeregfile_64x64.v
 TB_F := -f dv/tb/dev.f -f dv/tb/tb.f -f dv/tb/regs_dpi.f -f dv/checkers/checkers.f
 
-.PHONY: all ci lint test unit unit-btt elab model formal coverage mutants mutants-ci synth clean tb
+.PHONY: all ci lint test unit unit-btt elab model formal coverage mutants mutants-ci synth gate-sim gate-x clean tb
 
 all: lint elab test
 
@@ -73,6 +73,16 @@ mutants-ci:
 
 synth:
 	scripts/run_synth.sh $(BUILD)/synth
+
+# gate-level checks of the netlist that make synth left in $(BUILD)/synth
+GATE_TEST ?= smoke
+GATE_SEED ?= 1
+
+gate-sim:
+	scripts/run_gate_sim.sh $(BUILD)/synth $(BUILD)/gate_sim $(GATE_TEST) $(GATE_SEED) $(JOBS)
+
+gate-x:
+	scripts/run_gate_x.sh $(BUILD)/synth $(BUILD)/gate_x
 
 clean:
 	rm -rf $(BUILD)
