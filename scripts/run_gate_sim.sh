@@ -21,6 +21,7 @@ for lib in $libs; do
 done
 [ -n "$reads" ] || { echo "the flow listed no liberty files"; exit 1; }
 
+# flatten inlines the cells, and the units that synthesis kept apart stay modules
 yosys -q -l yosys.log -p "$reads read_verilog -lib $root/syn/asap7/sim/fakeregfile_64x64.v;
   read_verilog $netlist; hierarchy -check -top phc_top; flatten; check -assert;
   write_verilog -noattr phc_top_gate.v" || { tail -20 yosys.log; exit 1; }
@@ -30,7 +31,10 @@ cd "$root"
 verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
   "$out/phc_top_gate.v" syn/asap7/sim/fakeregfile_64x64.v -f dv/tb/dev.f -f dv/tb/tb.f -f dv/tb/regs_dpi.f \
   --top-module phc_tb_top -Mdir "$out/obj" -o phc_tb > "$out/build.log" 2>&1 || { tail -30 "$out/build.log"; exit 1; }
-make -C "$out/obj" -f Vphc_tb_top.mk -f "$root/scripts/tb_build.mk" -j "$jobs" >> "$out/build.log" 2>&1 \
+# The netlist's half a gigabyte of C++ is compiled without optimisation, which takes a fraction of the
+# optimised build time and leaves a short test fast enough.
+make -C "$out/obj" -f Vphc_tb_top.mk -f "$root/scripts/tb_build.mk" -j "$jobs" OPT_FAST=-O0 OPT_SLOW=-O0 \
+  OPT_GLOBAL=-O0 >> "$out/build.log" 2>&1 \
   || { tail -30 "$out/build.log"; exit 1; }
 
 log=$out/${test}_${seed}.log
