@@ -46,8 +46,19 @@ The test command is `make ci`, which runs `make lint`, `make elab`, `make test` 
 testbench), `make formal`, `make coverage` and `make mutants-ci` (the planted faults of every unit but the
 refresh engine, see the known issues). `.ci/run` installs what is missing and calls it. Other targets are
 `make mutants` (all 30 planted faults), `make model` (needs the Debian package rumur) and `make synth` (needs
-the OpenROAD flow in `$FLOW_HOME`). Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys are
-used.
+the OpenROAD flow in `$FLOW_HOME`, `NUM_CORES` limits its threads). Verilator 5.052, slang, Yosys with
+`read_slang` and SymbiYosys are used.
+
+Two targets check the netlist that `make synth` leaves in `build/synth`, and fail if it is missing:
+
+| target | what runs |
+|---|---|
+| `make gate-sim` | Yosys reads the cell functions from the ASAP7 liberty files that synthesis used, flattens them into the netlist and writes a simulation netlist to `build/gate_sim`. Verilator runs one top-level test on it (`GATE_TEST`, `smoke` by default, seed `GATE_SEED`) with the RAM macro's model `syn/asap7/sim/fakeregfile_64x64.v` and without the bound checkers, which name RTL modules. |
+| `make gate-x` | Icarus runs the netlist with the PDK's own Verilog cell models and `dv/gate/phc_gate_x_tb.sv`. Every flop and RAM word starts X, and every payload input is X. Reset is held for 20 cycles and released, and the clock-change handshake is answered. The check fails if any of 20 control outputs (AWREADY, WREADY, ARREADY, BVALID, RVALID, PREADY, PSLVERR, both pseudo-channels' row and column command valids and types, both write-data valids, the device reset, the clock-change request and point) is X or Z at a falling edge from the second clock edge of reset to 1,000 cycles after its release. |
+
+With two jobs on a loaded machine, `make gate-sim` took 29 minutes (Verilator needs about 8 GB for the
+netlist) and `make gate-x` 8 minutes. `rand_mixed` seed 11 was also run on the gate-level testbench binary
+(`build/gate_sim/obj/phc_tb`, with the plusargs of `scripts/run_tests.sh`) and passed in 12 minutes.
 
 ## Measured results
 
@@ -63,6 +74,8 @@ Peak is one 512-bit R beat per cycle.
 | the same with all-bank refresh | reported only | 106 cycles | `make test` (perf_latency) |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement | not negative | +563.7 ps | `make synth` |
 | cells and flops of the whole design | | 235,448 and 24,091 | `make synth` |
+| synthesized netlist, one top-level test | passes | `smoke` seed 1 passes (67,108 cycles, 10 checks), `rand_mixed` seed 11 passes (122,365 cycles, 6,003 checks) | `make gate-sim` |
+| synthesized netlist from X through reset, 20 control outputs | all known | all known through 1,000 cycles after the release | `make gate-x` |
 | refresh proofs: debt bound, forced-close progress, claim implies a permitted REF, per mode | proved | all pass, k-induction at depth 8 | `make formal` |
 | top-level test runs on fixed seeds, with the tracker unit testbench | all pass | 70 of 71, the other listed below | `make test` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 27 killed, 2 waived, 1 survivor | `make mutants` |
