@@ -243,3 +243,13 @@ recorded here in the same form.
        issued during the wait.
      - every top-level test, through the scheduler checker
      - passes
+   * - D8
+     - With power-down enabled, the tick that ends power-down raises a claim that waits for PDX, up to tPD
+       after PDE, and for tXP after it. With tPD of 100 cycles, P of 2 and the halved interval at point 0,
+       every listed register constraint held, yet the claim passed the forced-close bound and further
+       ticks took the debt past P.
+     - high
+     - Both debt-bound register constraints add tPD + tXP when PD.EN is set, and the refresh checker's
+       progress bound adds the same.
+     - ``pd_hold_debt_bound`` at the largest tPD the constraint allows, with the temperature flag high
+     - passes

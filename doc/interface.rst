@@ -1499,11 +1499,11 @@ holds for the reset values at all three points.
    * - Continuous-mode thresholds
      - −PULL ≤ REF_CONT.OFF < REF_CONT.ON ≤ POST, as signed values, when CONT_EN is set
    * - Debt bound, all-bank mode
-     - (tREFIab − 1) >> 1 > REFWAIT + max(tRAS, tRTP, WL + 2 + tWR) + tRP + tRFCab, for every table used in
-       this mode
+     - (tREFIab − 1) >> 1 > REFWAIT + max(tRAS, tRTP, WL + 2 + tWR) + tRP + tRFCab + E, for every table
+       used in this mode
    * - Debt bound, per-bank mode
-     - (tREFIpb − 1) >> 1 > REFWAIT + max(tRAS, tRTP, WL + 2 + tWR) + tRP + max(tRREFD, tRRD_S), for every
-       table used in this mode
+     - (tREFIpb − 1) >> 1 > REFWAIT + max(tRAS, tRTP, WL + 2 + tWR) + tRP + max(tRREFD, tRRD_S) + E, for
+       every table used in this mode
    * - Watermarks
      - SCH_WM.LOW < SCH_WM.HIGH
    * - Per-bank refresh recovery
@@ -1514,7 +1514,9 @@ holds for the reset values at all three points.
        while the schedulers are held
 
 The debt bound states that the halved interval exceeds the longest claim, so at most one tick can arrive
-while a claim is served and the debt never passes P. tRFCpb is absent from the per-bank bound because a
+while a claim is served and the debt never passes P. E is tPD + tXP when PD.EN is set and zero otherwise,
+because a tick during power-down raises a claim that must wait for PDX, which may come up to tPD after
+PDE, and then for tXP. tRFCpb is absent from the per-bank bound because a
 REFpb blocks only its own bank and the next REFpb goes to another bank. Other banks keep taking ACTs during
 a per-bank claim, and the scheduler may issue one in the cycle before the claimed REFpb would be ready. That
 ACT delays the REFpb by up to tRRD_S − 1 cycles beyond tRP after the forced PRE, so the per-bank bound

@@ -92,8 +92,7 @@ The excluded bins are those that the specification or AXI4 rules out:
 * SRX never follows SRE by exactly tCKESR, because the clock-change handshake starts only after tCKESR.
 * A read is never exactly RL + 2 before PDE or SRE, because both wait for the issued-read FIFOs to empty.
 * The debt reaches P only for P of one. A claim starts at max(P − 1, 1), and the debt-bound constraints make
-  it end before the next tick. The test ``pd_hold_debt_bound`` breaks this through the power-down hold (see
-  `Known weaknesses`_).
+  it end before the next tick, also across a power-down hold.
 
 Features and rules
 ------------------
@@ -227,7 +226,7 @@ Refresh
      - ``perf_refresh_cost``, ``cover_pd_exits``
      -
    * - Debt bound and forced-close bound across a power-down hold
-     - ``pd_hold_debt_bound`` (fails, see `Known weaknesses`_)
+     - ``pd_hold_debt_bound`` (tPD at the largest value the debt-bound constraint allows)
      - ``cg_fpu_power`` (exit by debt)
    * - Counters REFAB, REFPB, FORCE, PULLIN, CONT and their clear
      - ``regs_counters``, ``refresh_counters_match``
@@ -461,10 +460,5 @@ the case happened are listed here.
 Known weaknesses
 ----------------
 
-The register constraints bound a claim by REFWAIT, the closing time, tRP and the refresh spacing, but not by
-the power-down hold. A tick that ends power-down raises a claim that waits for PDX, tPD after PDE, and then
-for tXP. With tPD of 100 cycles, P of 2 and the halved interval at point 0, every listed constraint holds and
-the refresh checker's forced-close bound fails at the first exit. Further ticks in that wait take the debt
-past P, and the debt-bound assertion fails about 130 cycles later when the run continues past the first
-failure (``+verilator+error+limit``). The test ``pd_hold_debt_bound`` is listed as a known issue. A constraint on tPD + tXP, or a design
-that leaves power-down before the debt reaches the claim level, would close it.
+The refresh proofs leave out the power unit's hold. The power-down term of the debt-bound constraints is
+checked in simulation only, by ``pd_hold_debt_bound`` and the refresh checker.

@@ -43,7 +43,7 @@ module phc_ref_chk (
   input logic phc_ref_req_urgent;
   input logic [PHC_DEBT_W-1:0] phc_ref_debt;
 
-  logic [7:0] phc_chk_claim_age_q;
+  logic [11:0] phc_chk_claim_age_q;
   logic [PHC_NUM_BANK-1:0] phc_chk_force_past_q;
 
   wire [1:0] phc_chk_mode = phc_fpu_cfg[PHC_C_REF_MODE_LSB+:PHC_C_REF_MODE_W];
@@ -65,8 +65,12 @@ module phc_ref_chk (
   wire [9:0] phc_chk_gap_pb = (phc_chk_rrefd >= phc_chk_rrds) ? phc_chk_rrefd : phc_chk_rrds;
   wire [9:0] phc_chk_gap = (phc_chk_mode == PHC_REF_PER_BANK) ? phc_chk_gap_pb :
       phc_fpu_tbl[PHC_T_RFCAB_LSB+:PHC_T_RFCAB_W];
-  wire [9:0] phc_chk_bound = {2'd0, phc_fpu_tbl[PHC_T_REFWAIT_LSB+:PHC_T_REFWAIT_W]} +
-      phc_chk_close + {2'd0, phc_fpu_tbl[PHC_T_RP_LSB+:PHC_T_RP_W]} + phc_chk_gap;
+  // a claim raised in power-down waits for PDX and then tXP
+  wire [9:0] phc_chk_exit = phc_fpu_cfg[PHC_C_PD_EN_LSB] ?
+      {2'd0, phc_fpu_tbl[PHC_T_PD_LSB+:PHC_T_PD_W]} + {2'd0, phc_fpu_tbl[PHC_T_XP_LSB+:PHC_T_XP_W]} : 10'd0;
+  wire [11:0] phc_chk_bound = {4'd0, phc_fpu_tbl[PHC_T_REFWAIT_LSB+:PHC_T_REFWAIT_W]} +
+      {2'd0, phc_chk_close} + {4'd0, phc_fpu_tbl[PHC_T_RP_LSB+:PHC_T_RP_W]} + {2'd0, phc_chk_gap} +
+      {2'd0, phc_chk_exit};
 
   // request that can no longer be granted
   wire [3:0] phc_chk_target = {phc_ref_req_bg, phc_ref_req_ba};
@@ -77,12 +81,12 @@ module phc_ref_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phc_chk_claim_age_q  <= 8'd0;
+      phc_chk_claim_age_q  <= '0;
       phc_chk_force_past_q <= '0;
     end else begin
       phc_chk_force_past_q <= phc_ref_force;
-      phc_chk_claim_age_q <= !phc_chk_claimed ? 8'd0 :
-          (phc_chk_claim_age_q == 8'hff) ? 8'hff : phc_chk_claim_age_q + 8'd1;
+      phc_chk_claim_age_q <= !phc_chk_claimed ? '0 :
+          (&phc_chk_claim_age_q) ? phc_chk_claim_age_q : phc_chk_claim_age_q + 12'd1;
     end
   end
 
@@ -95,7 +99,7 @@ module phc_ref_chk (
   // forced-close progress
   a_claim_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      phc_chk_claimed |-> {2'd0, phc_chk_claim_age_q} <= phc_chk_bound);
+      phc_chk_claimed |-> phc_chk_claim_age_q <= phc_chk_bound);
 
   // a claim always ends in a permitted refresh
   a_claim_permitted :

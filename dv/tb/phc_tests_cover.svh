@@ -241,12 +241,16 @@
     wait_idle();
   endtask
 
-  // Power-down holds refresh from the tick that ends it until PDX and tXP have passed. No register
-  // constraint bounds tPD against the interval, so with a long tPD and the halved interval further
-  // ticks arrive in that hold. The debt must still stay within P.
+  // power-down holds refresh from the tick that ends it until PDX and tXP, so tPD sits at its limit
   task automatic cv_pd_hold_debt();
     phc_dev_pkg::phc_timing_t t = phc_dev_pkg::reset_table(0);
-    t.pd = 100;
+    int close;
+    // largest tPD that the per-bank debt bound allows with power-down on
+    close = (t.ras > t.rtp) ? t.ras : t.rtp;
+    if (t.wl + 2 + t.wr > close) close = t.wl + 2 + t.wr;
+    t.pd = ((t.refi_pb - 1) >> 1) - 1 - t.refwait - close - t.rp -
+        ((t.rrefd > t.rrd_s) ? t.rrefd : t.rrd_s) - t.xp;
+    check(t.pd >= 1, $sformatf("no legal tPD in the reset table (%0d)", t.pd));
     program_table(0, t);
     set_refresh(int'(PHC_REF_PER_BANK), 0, 2, 0, 0, 6, 1);
     pw_set_pd(1'b1, 1);

@@ -118,11 +118,6 @@ Each line is a missed target, a weakness or an item not yet built, with its reas
   front-end work alone, SRX exactly tCKESR after SRE, a read exactly RL + 2 before PDE or SRE, the debt
   reaching P for P above one). The one exclusion from line and branch coverage is the register file's
   elaboration-time functions.
-- The new test `pd_hold_debt_bound` fails (listed in `dv/known_issues.list`). No register constraint bounds
-  tPD and tXP against the refresh interval. With tPD of 100, P of 2 and the halved interval at point 0, the
-  claim raised by the tick that ends power-down waits for PDX past the forced-close bound, and further ticks
-  in that wait take the debt past P (both refresh-checker assertions fail). The specification needs a constraint on tPD + tXP, or the design
-  must leave power-down before the debt reaches the claim level.
 - The refresh proofs hold at small sizes only (REFWAIT up to 3, tRFCab up to 7, tREFI up to 60 cycles, tRRD_S
   up to 3) by k-induction at depth 8.
 - The wait bound of the oldest read and write past the age cap (specification, Scheduling) counts one
