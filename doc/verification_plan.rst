@@ -456,6 +456,15 @@ the case happened are listed here.
    * - D5
      - ``timing_boundary``, ``make formal``
      - ``cg_spacing_exact`` (tRRD_S, tRREFD)
+   * - D6
+     - ``age_wrap``
+     - ``cg_sch_issue``
+   * - D7
+     - every top-level test, through the scheduler checker
+     -
+   * - D8
+     - ``pd_hold_debt_bound``
+     - ``cg_fpu_power`` (exit by debt)
 
 Known weaknesses
 ----------------
