@@ -31,12 +31,12 @@ package phc_tb_pkg;
   endfunction
 
   class phc_axi_burst;
-    bit write;
-    bit [7:0] id;
+    rand bit write;
+    rand bit [7:0] id;
     bit [31:0] addr;
     int beats;
-    bit [2:0] size;
-    bit [1:0] kind;
+    rand bit [2:0] size;
+    rand bit [1:0] kind;
     bit [511:0] data[];
     bit [63:0] strb[];
     bit decerr;
@@ -635,68 +635,217 @@ package phc_tb_pkg;
     endtask
   endclass
 
-  // random burst source over a set of address windows
+  typedef class phc_random_burst;
+
+  localparam bit [1:0] REGION_WINDOW = 2'd0;
+  localparam bit [1:0] REGION_HOT = 2'd1;
+  localparam bit [1:0] REGION_WHOLE = 2'd2;
+  localparam bit [1:0] REGION_ABOVE = 2'd3;
+  localparam bit [1:0] LENGTH_SHORT = 2'd0;
+  localparam bit [1:0] LENGTH_MEDIUM = 2'd1;
+  localparam bit [1:0] LENGTH_LONG = 2'd2;
+  localparam int WINDOW_LIMIT = 6;
+  localparam int HOT_ROWS = 4;
+
+  // traffic mix of a test: dist weights, address windows and hot rows
   class phc_traffic;
-    bit [31:0] window_base[$];
-    bit [31:0] window_size[$];
-    int write_pct = 50;
-    int decerr_pct;
-    int fixed_pct = 10;
-    int wrap_pct = 15;
-    int narrow_pct = 25;
-    int long_pct = 8;
-    int unaligned_pct = 20;
+    int write_weight = 50;
+    int read_weight = 50;
+    int incr_weight = 75;
+    int wrap_weight = 15;
+    int fixed_weight = 10;
+    int full_weight = 75;
+    int narrow_weight = 25;
+    int short_weight = 92;
+    int medium_weight = 0;
+    int long_weight = 8;
+    int aligned_weight = 80;
+    int unaligned_weight = 20;
+    int window_weight = 100;
+    int hot_weight = 0;
+    int whole_weight = 0;
+    int decerr_weight = 0;
+    int page_end_weight = 0;
     int partial_pct = 25;
-    int max_beats = 256;
     int id_first;
     int id_count = 16;
+    int window_count;
+    bit [31:0] window_base[WINDOW_LIMIT];
+    bit [31:0] window_size[WINDOW_LIMIT];
+    bit [14:0] hot_row[HOT_ROWS];
+    bit [8:0] hot_unit_mask = 9'h1ff;
+    longint made;
+
+    function new();
+      random_hot_rows();
+    endfunction
+
+    function void clear_windows();
+      window_count = 0;
+    endfunction
 
     function void add_window(bit [31:0] base, bit [31:0] size);
-      window_base.push_back(base);
-      window_size.push_back(size);
+      if (window_count == WINDOW_LIMIT) $fatal(1, "more than %0d traffic windows", WINDOW_LIMIT);
+      if (size > 32'h1_0000 || (size & (size - 1)) != 0 || (base & (size - 1)) != 0)
+        $fatal(1, "traffic window %h of %h bytes is not aligned to its power-of-two size", base, size);
+      window_base[window_count] = base;
+      window_size[window_count] = size;
+      window_count++;
     endfunction
 
     function void random_windows(int count, bit [31:0] size);
-      window_base.delete();
-      window_size.delete();
+      clear_windows();
       for (int i = 0; i < count; i++) add_window(($urandom & 32'h3fff_ffff) & ~(size - 1), size);
     endfunction
 
-    function bit [31:0] pick_address();
-      int w = $urandom_range(window_base.size() - 1);
-      return window_base[w] + ($urandom & (window_size[w] - 1));
+    function void random_hot_rows();
+      foreach (hot_row[i]) hot_row[i] = 15'($urandom);
     endfunction
 
-    function phc_axi_burst make(bit write);
-      phc_axi_burst burst = new;
-      bit [2:0] size = percent(narrow_pct) ? 3'($urandom_range(5)) : 3'd6;
-      bit [31:0] bytes = 32'd1 << size;
-      bit [31:0] addr = pick_address();
-      bit [1:0] kind;
-      int beats;
-      int room;
-      int roll = $urandom_range(99);
-      if (roll < fixed_pct) kind = BURST_FIXED;
-      else if (roll < fixed_pct + wrap_pct) kind = BURST_WRAP;
-      else kind = BURST_INCR;
-      case (kind)
-        BURST_FIXED: beats = $urandom_range(16, 1);
-        BURST_WRAP: beats = 2 << $urandom_range(3);
-        default: beats = percent(long_pct) ? $urandom_range(max_beats, 1) : $urandom_range(4, 1);
-      endcase
-      if (kind == BURST_WRAP || !percent(unaligned_pct)) addr = addr & ~(bytes - 1);
-      if (kind == BURST_INCR) begin
-        room = int'((32'd4096 - ({20'd0, addr[11:0]} & ~(bytes - 32'd1))) / bytes);
-        if (beats > room) beats = room;
-      end
-      if (percent(decerr_pct)) addr[31:30] = 2'($urandom_range(3, 1));
-      burst.init(write, 8'(id_first + $urandom_range(id_count - 1)), addr, beats, size, kind);
-      if (write) begin
-        for (int i = 0; i < beats; i++) begin
-          if (percent(partial_pct)) burst.strb[i] &= {$urandom, $urandom};
-        end
-      end
+    function bit [31:0] pick_address();
+      int w = $urandom_range(window_count - 1);
+      return window_base[w] + ($urandom % window_size[w]);
+    endfunction
+
+    function phc_random_burst draw();
+      phc_random_burst burst = new(this);
+      if (burst.randomize() == 0) $fatal(1, "traffic: randomize() found no burst");
+      made++;
       return burst;
+    endfunction
+
+    function phc_random_burst draw_direction(bit is_write);
+      int saved_write = write_weight;
+      int saved_read = read_weight;
+      phc_random_burst burst;
+      write_weight = is_write ? 1 : 0;
+      read_weight  = is_write ? 0 : 1;
+      burst        = draw();
+      write_weight = saved_write;
+      read_weight  = saved_read;
+      return burst;
+    endfunction
+  endclass
+
+  // The start address and the length are put together after the solver from narrow fields, each
+  // free over its own range, because Verilator's randomize() pays one solver round for every
+  // random bit that a constraint overrules.
+  class phc_random_burst extends phc_axi_burst;
+    phc_traffic mix;
+    rand bit [1:0] region;
+    rand bit [2:0] window;
+    rand bit [1:0] hot;
+    rand bit [9:0] unit;
+    rand bit [5:0] lane;
+    rand bit [13:0] high;
+    rand bit [1:0] top;
+    rand bit [1:0] length_class;
+    rand bit [1:0] short_length;
+    rand bit [3:0] medium_length;
+    rand bit [7:0] long_length;
+    rand bit [3:0] fixed_length;
+    rand bit [1:0] wrap_order;
+    rand bit aligned;
+    rand bit page_end;
+
+    function new(phc_traffic traffic);
+      mix = traffic;
+    endfunction
+
+    constraint direction {write dist {1'b1 := mix.write_weight, 1'b0 := mix.read_weight};}
+
+    constraint id_range {
+      32'(id) >= mix.id_first;
+      32'(id) < mix.id_first + mix.id_count;
+    }
+
+    constraint burst_type {
+      kind dist {BURST_INCR := mix.incr_weight, BURST_WRAP := mix.wrap_weight, BURST_FIXED := mix.fixed_weight};
+    }
+
+    constraint beat_size {size dist {3'd6 := mix.full_weight, [3'd0 : 3'd5] :/ mix.narrow_weight};}
+
+    // beats: 1 to 4, 5 to 16 or 17 to 256 for INCR, 1 to 16 for FIXED, 2, 4, 8 or 16 for WRAP
+    constraint length {
+      length_class dist {
+        LENGTH_SHORT := mix.short_weight,
+        LENGTH_MEDIUM := mix.medium_weight,
+        LENGTH_LONG := mix.long_weight
+      };
+      medium_length < 4'd12;
+      long_length < 8'd240;
+    }
+
+    // An INCR burst stays inside its 4 KB page, counted in beats from the aligned start. With
+    // page_end it ends on the last beat of the page, which needs windows of at least 4 KB.
+    constraint page {
+      page_end dist {1'b1 := mix.page_end_weight, 1'b0 := 100 - mix.page_end_weight};
+      foreach (mix.window_base[i])
+        (kind == BURST_INCR && region == REGION_WINDOW && 32'(window) == i) ->
+          ((length_class == LENGTH_SHORT) ? 32'(short_length) + 32'd1 :
+           (length_class == LENGTH_MEDIUM) ? 32'(medium_length) + 32'd5 : 32'(long_length) + 32'd17) +
+          ((32'(mix.window_base[i][11:0]) | 32'({unit[5:0], lane})) >> size) <= (32'd4096 >> size);
+      (kind == BURST_INCR && region != REGION_WINDOW) ->
+        ((length_class == LENGTH_SHORT) ? 32'(short_length) + 32'd1 :
+         (length_class == LENGTH_MEDIUM) ? 32'(medium_length) + 32'd5 : 32'(long_length) + 32'd17) +
+        (32'({unit[5:0], lane}) >> size) <= (32'd4096 >> size);
+      (kind == BURST_INCR && page_end) ->
+        ((length_class == LENGTH_SHORT) ? 32'(short_length) + 32'd1 :
+         (length_class == LENGTH_MEDIUM) ? 32'(medium_length) + 32'd5 : 32'(long_length) + 32'd17) +
+        (32'({unit[5:0], lane}) >> size) == (32'd4096 >> size);
+    }
+
+    constraint alignment {aligned dist {1'b1 := mix.aligned_weight, 1'b0 := mix.unaligned_weight};}
+
+    constraint address_region {
+      region dist {
+        REGION_WINDOW := mix.window_weight,
+        REGION_HOT := mix.hot_weight,
+        REGION_WHOLE := mix.whole_weight,
+        REGION_ABOVE := mix.decerr_weight
+      };
+      region == REGION_ABOVE -> top != 2'b00;
+    }
+
+    // window bases are aligned to their size, so the offset in the page is the base's plus the unit's
+    constraint address_window {
+      region == REGION_WINDOW -> 32'(window) < mix.window_count;
+      foreach (mix.window_base[i])
+        (region == REGION_WINDOW && 32'(window) == i) -> {32'(unit) << 6 < mix.window_size[i];}
+    }
+
+    constraint hot_rows {region == REGION_HOT -> (unit[8:0] & ~mix.hot_unit_mask) == 9'd0;}
+
+    // payload after the solver, since Verilator mishandles array size constraints
+    function void post_randomize();
+      bit [15:0] offset = {unit, lane};
+      case (region)
+        REGION_WINDOW: addr = mix.window_base[window] + 32'(offset);
+        REGION_HOT: addr = {2'b00, mix.hot_row[hot], offset[14:0]};
+        REGION_WHOLE: addr = {2'b00, high, offset};
+        default: addr = {top, high, offset};
+      endcase
+
+      // clearing the lane bits below the size leaves the page rule intact
+      if (kind == BURST_WRAP || aligned) addr = addr & ~((32'd1 << size) - 32'd1);
+      case (kind)
+        BURST_FIXED: beats = int'(fixed_length) + 1;
+        BURST_WRAP: beats = 2 << wrap_order;
+        default:
+        case (length_class)
+          LENGTH_SHORT: beats = int'(short_length) + 1;
+          LENGTH_MEDIUM: beats = int'(medium_length) + 5;
+          default: beats = int'(long_length) + 17;
+        endcase
+      endcase
+      decerr = (addr[31:30] != 2'b00);
+      data   = new[beats];
+      strb   = new[beats];
+      for (int i = 0; i < beats; i++) begin
+        data[i] = random_data();
+        strb[i] = lane_mask(i);
+        if (write && percent(mix.partial_pct)) strb[i] &= {$urandom, $urandom};
+      end
     endfunction
   endclass
 

@@ -386,15 +386,15 @@ module phc_tb_top;
   endtask
 
   // traffic
+  function automatic void queue_burst(phc_axi_burst burst);
+    if (burst.write) master.queue_write(burst);
+    else master.queue_read(burst);
+  endfunction
+
   task automatic generator(int max_pending, int gap_max);
     generator_running = 1'b1;
     while (!generator_stop) begin
-      if (master.pending() < max_pending && rst_n) begin
-        bit write = percent(traffic.write_pct);
-        phc_axi_burst burst = traffic.make(write);
-        if (write) master.queue_write(burst);
-        else master.queue_read(burst);
-      end
+      if (master.pending() < max_pending && rst_n) queue_burst(traffic.draw());
       repeat ($urandom_range(gap_max) + 1) @(posedge clk);
     end
     generator_running = 1'b0;
@@ -404,10 +404,7 @@ module phc_tb_top;
     int issued = 0;
     while (issued < count) begin
       if (master.pending() < max_pending) begin
-        bit write = percent(traffic.write_pct);
-        phc_axi_burst burst = traffic.make(write);
-        if (write) master.queue_write(burst);
-        else master.queue_read(burst);
+        queue_burst(traffic.draw());
         issued++;
       end
       repeat ($urandom_range(gap_max) + 1) @(posedge clk);
@@ -536,7 +533,7 @@ module phc_tb_top;
       program_map(1'b1, masks);
     end
     traffic.random_windows(4, 32'h1_0000);
-    traffic.add_window($urandom & 32'h3fff_ffc0, 32'h1000);
+    traffic.add_window($urandom & 32'h3fff_f000, 32'h1000);
     traffic.id_count = 32;
     backpressure(30, 70);
     master.w_ahead = percent(50);
@@ -547,13 +544,99 @@ module phc_tb_top;
     wait_idle();
   endtask
 
+  // narrow WRAP and FIXED bursts over three pages, so partial writes meet in the same units
+  task automatic test_rand_wrap_narrow();
+    traffic.random_windows(3, 32'h1000);
+    traffic.incr_weight = 20;
+    traffic.wrap_weight = 45;
+    traffic.fixed_weight = 35;
+    traffic.full_weight = 20;
+    traffic.narrow_weight = 80;
+    traffic.aligned_weight = 50;
+    traffic.unaligned_weight = 50;
+    traffic.partial_pct = 50;
+    traffic.id_count = 8;
+    backpressure(20, 70);
+    run_bursts(1500, 10, 2);
+    wait_idle();
+  endtask
+
+  // every ID, long INCR bursts over both pseudo-channels, half of them ending on a page boundary
+  task automatic test_rand_long_incr();
+    traffic.random_windows(4, 32'h1_0000);
+    traffic.window_weight = 60;
+    traffic.whole_weight = 40;
+    traffic.id_count = 256;
+    traffic.incr_weight = 100;
+    traffic.wrap_weight = 0;
+    traffic.fixed_weight = 0;
+    traffic.short_weight = 20;
+    traffic.medium_weight = 30;
+    traffic.long_weight = 50;
+    traffic.full_weight = 60;
+    traffic.narrow_weight = 40;
+    traffic.page_end_weight = 50;
+    backpressure(10, 80);
+    master.w_ahead = percent(50);
+    run_bursts(600, 16, 1);
+    wait_idle();
+  endtask
+
+  task automatic ready_stalls(int count);
+    repeat (count) begin
+      repeat ($urandom_range(3000, 1000)) @(posedge clk);
+      if (percent(50)) master.r_hold = 1'b1;
+      else master.b_hold = 1'b1;
+      repeat ($urandom_range(800, 100)) @(posedge clk);
+      master.r_hold = 1'b0;
+      master.b_hold = 1'b0;
+    end
+  endtask
+
+  // Hot rows on bank 0 of every group, with DECERR bursts among them. A share of the reads repeats
+  // a recent write with another ID, and RREADY or BREADY drops for stretches.
+  task automatic test_rand_hot_raw();
+    phc_axi_burst recent[$];
+    traffic.random_windows(2, 32'h1_0000);
+    traffic.hot_unit_mask = 9'h07f;
+    traffic.hot_weight = 70;
+    traffic.window_weight = 10;
+    traffic.whole_weight = 10;
+    traffic.decerr_weight = 10;
+    traffic.short_weight = 80;
+    traffic.medium_weight = 15;
+    traffic.long_weight = 5;
+    traffic.id_count = 32;
+    backpressure(10, 60);
+    fork
+      ready_stalls(6);
+    join_none
+    for (int i = 0; i < 1200; i++) begin
+      phc_axi_burst burst;
+      while (master.pending() >= 12) @(posedge clk);
+      if (recent.size() != 0 && percent(30)) begin
+        phc_axi_burst write = recent[$urandom_range(recent.size() - 1)];
+        burst = new;
+        burst.init(1'b0, 8'($urandom_range(31)), write.addr, write.beats, write.size, write.kind);
+      end else begin
+        burst = traffic.draw();
+        if (burst.write) recent.push_back(burst);
+        if (recent.size() > 16) void'(recent.pop_front());
+      end
+      queue_burst(burst);
+      repeat ($urandom_range(2) + 1) @(posedge clk);
+    end
+    wait_idle();
+  endtask
+
   task automatic test_write_b_readback();
     traffic.random_windows(2, 32'h4_0000);
     traffic.partial_pct = 0;
-    traffic.long_pct = 5;
+    traffic.short_weight = 95;
+    traffic.long_weight = 5;
     backpressure(20, 80);
     repeat (300) begin
-      phc_axi_burst write = traffic.make(1'b1);
+      phc_axi_burst write = traffic.draw_direction(1'b1);
       phc_axi_burst read = new;
       master.queue_write(write);
       await(write);
@@ -606,7 +689,8 @@ module phc_tb_top;
   task automatic test_decerr_mixed();
     bit [31:0] value;
     traffic.random_windows(3, 32'h1_0000);
-    traffic.decerr_pct = 30;
+    traffic.window_weight = 70;
+    traffic.decerr_weight = 30;
     traffic.id_first   = 4;
     traffic.id_count   = 1;
     backpressure(20, 80);
@@ -866,11 +950,11 @@ module phc_tb_top;
 
   task automatic test_timing_boundary();
     int order[3] = '{1, 2, 0};
-    traffic.window_base.delete();
-    traffic.window_size.delete();
+    traffic.clear_windows();
     traffic.add_window(32'h0, 32'h1_0000);
     traffic.add_window(mode0_addr(0, 0, 0, 5, 0), 32'h8000);
-    traffic.long_pct = 3;
+    traffic.short_weight = 97;
+    traffic.long_weight = 3;
     backpressure(10, 90);
     foreach (order[i]) begin
       phc_dev_pkg::phc_timing_t t = limit_table(order[i]);
@@ -989,8 +1073,9 @@ module phc_tb_top;
     u_dev1.check_final();
     passed = sb.passed + checks_passed;
     failed = sb.failed + checks_failed + int'(phc_dev_pkg::error_count);
-    $display("test %s seed %0d: %0d cycles, %0d R beats, %0d B, dev errors %0d", test_name, seed,
-             cycle_count, sb.stats.r_beats, sb.stats.b_count, phc_dev_pkg::error_count);
+    $display("test %s seed %0d: %0d cycles, %0d R beats, %0d B, %0d random bursts, dev errors %0d",
+             test_name, seed, cycle_count, sb.stats.r_beats, sb.stats.b_count, traffic.made,
+             phc_dev_pkg::error_count);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "test %s failed", test_name);
     $finish;
@@ -1034,6 +1119,9 @@ module phc_tb_top;
     case (test_name)
       "smoke": test_smoke();
       "rand_mixed": test_rand_mixed();
+      "rand_wrap_narrow": test_rand_wrap_narrow();
+      "rand_long_incr": test_rand_long_incr();
+      "rand_hot_raw": test_rand_hot_raw();
       "write_b_readback": test_write_b_readback();
       "single_id_stream": test_single_id_stream();
       "decerr_mixed": test_decerr_mixed();

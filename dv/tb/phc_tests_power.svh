@@ -238,7 +238,8 @@
 
   task automatic pw_switch_with_debt();
     traffic.random_windows(4, 32'h1_0000);
-    traffic.long_pct = 20;
+    traffic.short_weight = 80;
+    traffic.long_weight = 20;
     backpressure(0, 100);
     u_clkgen.set_delay(150, 250);
 
@@ -254,10 +255,10 @@
     dev_refresh_cfg(phc_dev_pkg::REF_PER_BANK, 8);
     switch_point(1);
     stop_generator();
-    traffic.window_base.delete();
-    traffic.window_size.delete();
+    traffic.clear_windows();
     traffic.add_window(mode0_addr(0, 0, 0, 77, 0), 32'h8000);
-    traffic.long_pct = 40;
+    traffic.short_weight = 60;
+    traffic.long_weight = 40;
     start_generator(24, 0);
     pw_switch_at_debt(2, 2);
     repeat (3000) @(posedge clk);

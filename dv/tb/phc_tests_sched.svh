@@ -905,8 +905,7 @@
                  settings[s][5], settings[s][6]);
       case (settings[s][7])
         0: begin
-          traffic.window_base.delete();
-          traffic.window_size.delete();
+          traffic.clear_windows();
           traffic.add_window($urandom & 32'h3fff_f800, 32'h800);
           sched_traffic(7000, 16, 0);
         end
