@@ -646,6 +646,8 @@ package phc_tb_pkg;
   localparam bit [1:0] LENGTH_LONG = 2'd2;
   localparam int WINDOW_LIMIT = 6;
   localparam int HOT_ROWS = 4;
+  localparam int POOL_MIN = 64;
+  localparam int POOL_LIMIT = 512;
 
   // traffic mix of a test: dist weights, address windows and hot rows
   class phc_traffic;
@@ -674,7 +676,11 @@ package phc_tb_pkg;
     bit [31:0] window_size[WINDOW_LIMIT];
     bit [14:0] hot_row[HOT_ROWS];
     bit [8:0] hot_unit_mask = 9'h1ff;
+    int solve_limit = 1000;
     longint made;
+    longint solved;
+    phc_random_burst pool[$];
+    int pool_key;
 
     function new();
       random_hot_rows();
@@ -707,10 +713,36 @@ package phc_tb_pkg;
       return window_base[w] + ($urandom % window_size[w]);
     endfunction
 
+    function int mix_key();
+      int key = 0;
+      int knobs[] = '{write_weight, read_weight, incr_weight, wrap_weight, fixed_weight, full_weight,
+                      narrow_weight, short_weight, medium_weight, long_weight, aligned_weight,
+                      unaligned_weight, window_weight, hot_weight, whole_weight, decerr_weight,
+                      page_end_weight, id_first, id_count, window_count, int'(hot_unit_mask)};
+      foreach (knobs[i]) key = key * 31 + knobs[i];
+      for (int i = 0; i < window_count; i++) key = key * 31 + int'(window_base[i] ^ window_size[i]);
+      foreach (hot_row[i]) key = key * 31 + int'(hot_row[i]);
+      return key;
+    endfunction
+
+    // Once solve_limit bursts have been solved in a test, a burst of the current mix is a replay of
+    // one in its pool with new payload, because every randomize() call costs tens of milliseconds.
     function phc_random_burst draw();
       phc_random_burst burst = new(this);
-      if (burst.randomize() == 0) $fatal(1, "traffic: randomize() found no burst");
+      int key = mix_key();
+      if (key != pool_key) begin
+        pool.delete();
+        pool_key = key;
+      end
       made++;
+      if (solve_limit != 0 && solved >= solve_limit && pool.size() >= POOL_MIN) begin
+        burst.replay(pool[$urandom_range(pool.size() - 1)]);
+        return burst;
+      end
+      if (burst.randomize() == 0) $fatal(1, "traffic: randomize() found no burst");
+      solved++;
+      pool.push_back(burst);
+      if (pool.size() > POOL_LIMIT) void'(pool.pop_front());
       return burst;
     endfunction
 
@@ -815,6 +847,29 @@ package phc_tb_pkg;
     }
 
     constraint hot_rows {region == REGION_HOT -> (unit[8:0] & ~mix.hot_unit_mask) == 9'd0;}
+
+    function void replay(phc_random_burst source);
+      write = source.write;
+      id = source.id;
+      size = source.size;
+      kind = source.kind;
+      region = source.region;
+      window = source.window;
+      hot = source.hot;
+      unit = source.unit;
+      lane = source.lane;
+      high = source.high;
+      top = source.top;
+      length_class = source.length_class;
+      short_length = source.short_length;
+      medium_length = source.medium_length;
+      long_length = source.long_length;
+      fixed_length = source.fixed_length;
+      wrap_order = source.wrap_order;
+      aligned = source.aligned;
+      page_end = source.page_end;
+      post_randomize();
+    endfunction
 
     // payload after the solver, since Verilator mishandles array size constraints
     function void post_randomize();

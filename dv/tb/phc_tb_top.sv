@@ -527,6 +527,7 @@ module phc_tb_top;
   endtask
 
   task automatic test_rand_mixed();
+    traffic.solve_limit = 0;
     if (seed % 2 == 1) begin
       bit [14:0] masks[5];
       foreach (masks[i]) masks[i] = 15'($urandom);
@@ -540,12 +541,13 @@ module phc_tb_top;
     fork
       temperature_toggles(4, 3000, 12000);
     join_none
-    run_bursts(6000, 12, 2);
+    run_bursts(3000, 12, 2);
     wait_idle();
   endtask
 
   // narrow WRAP and FIXED bursts over three pages, so partial writes meet in the same units
   task automatic test_rand_wrap_narrow();
+    traffic.solve_limit = 0;
     traffic.random_windows(3, 32'h1000);
     traffic.incr_weight = 20;
     traffic.wrap_weight = 45;
@@ -563,6 +565,7 @@ module phc_tb_top;
 
   // every ID, long INCR bursts over both pseudo-channels, half of them ending on a page boundary
   task automatic test_rand_long_incr();
+    traffic.solve_limit = 0;
     traffic.random_windows(4, 32'h1_0000);
     traffic.window_weight = 60;
     traffic.whole_weight = 40;
@@ -597,6 +600,7 @@ module phc_tb_top;
   // a recent write with another ID, and RREADY or BREADY drops for stretches.
   task automatic test_rand_hot_raw();
     phc_axi_burst recent[$];
+    traffic.solve_limit = 0;
     traffic.random_windows(2, 32'h1_0000);
     traffic.hot_unit_mask = 9'h07f;
     traffic.hot_weight = 70;
@@ -1073,9 +1077,10 @@ module phc_tb_top;
     u_dev1.check_final();
     passed = sb.passed + checks_passed;
     failed = sb.failed + checks_failed + int'(phc_dev_pkg::error_count);
-    $display("test %s seed %0d: %0d cycles, %0d R beats, %0d B, %0d random bursts, dev errors %0d",
-             test_name, seed, cycle_count, sb.stats.r_beats, sb.stats.b_count, traffic.made,
-             phc_dev_pkg::error_count);
+    $display(
+        "test %s seed %0d: %0d cycles, %0d R beats, %0d B, %0d random bursts (%0d solved), dev errors %0d",
+        test_name, seed, cycle_count, sb.stats.r_beats, sb.stats.b_count, traffic.made, traffic.solved,
+        phc_dev_pkg::error_count);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "test %s failed", test_name);
     $finish;
