@@ -644,7 +644,7 @@ package phc_tb_pkg;
   localparam bit [1:0] LENGTH_SHORT = 2'd0;
   localparam bit [1:0] LENGTH_MEDIUM = 2'd1;
   localparam bit [1:0] LENGTH_LONG = 2'd2;
-  localparam int WINDOW_LIMIT = 6;
+  localparam int WINDOW_LIMIT = 8;
   localparam int HOT_ROWS = 4;
   localparam int POOL_MIN = 64;
   localparam int POOL_LIMIT = 512;
@@ -676,9 +676,9 @@ package phc_tb_pkg;
     bit [31:0] window_size[WINDOW_LIMIT];
     bit [14:0] hot_row[HOT_ROWS];
     bit [8:0] hot_unit_mask = 9'h1ff;
-    int solve_limit = 1000;
-    longint made;
-    longint solved;
+    int solve_limit = 500;
+    int made;
+    int solved;
     phc_random_burst pool[$];
     int pool_key;
 
@@ -690,13 +690,16 @@ package phc_tb_pkg;
       window_count = 0;
     endfunction
 
+    // a window past 64 KB is taken as adjacent 64 KB windows
     function void add_window(bit [31:0] base, bit [31:0] size);
-      if (window_count == WINDOW_LIMIT) $fatal(1, "more than %0d traffic windows", WINDOW_LIMIT);
-      if (size > 32'h1_0000 || (size & (size - 1)) != 0 || (base & (size - 1)) != 0)
+      if ((size & (size - 1)) != 0 || (base & (size - 1)) != 0)
         $fatal(1, "traffic window %h of %h bytes is not aligned to its power-of-two size", base, size);
-      window_base[window_count] = base;
-      window_size[window_count] = size;
-      window_count++;
+      for (bit [31:0] start = base; start - base < size; start += 32'h1_0000) begin
+        if (window_count == WINDOW_LIMIT) $fatal(1, "more than %0d traffic windows", WINDOW_LIMIT);
+        window_base[window_count] = start;
+        window_size[window_count] = (size < 32'h1_0000) ? size : 32'h1_0000;
+        window_count++;
+      end
     endfunction
 
     function void random_windows(int count, bit [31:0] size);
@@ -813,11 +816,11 @@ package phc_tb_pkg;
     constraint page {
       page_end dist {1'b1 := mix.page_end_weight, 1'b0 := 100 - mix.page_end_weight};
       foreach (mix.window_base[i])
-        (kind == BURST_INCR && region == REGION_WINDOW && 32'(window) == i) ->
+        (kind == BURST_INCR && region == REGION_WINDOW && 32'(window) == i && i < mix.window_count) ->
           ((length_class == LENGTH_SHORT) ? 32'(short_length) + 32'd1 :
            (length_class == LENGTH_MEDIUM) ? 32'(medium_length) + 32'd5 : 32'(long_length) + 32'd17) +
           ((32'(mix.window_base[i][11:0]) | 32'({unit[5:0], lane})) >> size) <= (32'd4096 >> size);
-      (kind == BURST_INCR && region != REGION_WINDOW) ->
+      (kind == BURST_INCR && (region != REGION_WINDOW || mix.window_count == 0)) ->
         ((length_class == LENGTH_SHORT) ? 32'(short_length) + 32'd1 :
          (length_class == LENGTH_MEDIUM) ? 32'(medium_length) + 32'd5 : 32'(long_length) + 32'd17) +
         (32'({unit[5:0], lane}) >> size) <= (32'd4096 >> size);
@@ -839,11 +842,13 @@ package phc_tb_pkg;
       region == REGION_ABOVE -> top != 2'b00;
     }
 
-    // window bases are aligned to their size, so the offset in the page is the base's plus the unit's
+    // Window bases are aligned to their size, so the offset in the page is the base's plus the
+    // unit's. A mix without windows takes its window share from the whole memory.
     constraint address_window {
-      region == REGION_WINDOW -> 32'(window) < mix.window_count;
+      region == REGION_WINDOW && mix.window_count != 0 -> 32'(window) < mix.window_count;
       foreach (mix.window_base[i])
-        (region == REGION_WINDOW && 32'(window) == i) -> {32'(unit) << 6 < mix.window_size[i];}
+        (region == REGION_WINDOW && 32'(window) == i && i < mix.window_count) ->
+          {32'(unit) << 6 < mix.window_size[i];}
     }
 
     constraint hot_rows {region == REGION_HOT -> (unit[8:0] & ~mix.hot_unit_mask) == 9'd0;}
@@ -875,7 +880,8 @@ package phc_tb_pkg;
     function void post_randomize();
       bit [15:0] offset = {unit, lane};
       case (region)
-        REGION_WINDOW: addr = mix.window_base[window] + 32'(offset);
+        REGION_WINDOW:
+        addr = (mix.window_count == 0) ? {2'b00, high, offset} : mix.window_base[window] + 32'(offset);
         REGION_HOT: addr = {2'b00, mix.hot_row[hot], offset[14:0]};
         REGION_WHOLE: addr = {2'b00, high, offset};
         default: addr = {top, high, offset};
