@@ -749,6 +749,8 @@ package phc_tb_pkg;
       return burst;
     endfunction
 
+    // The direction weights are overridden instead of adding an inline constraint, because Verilator
+    // fixes a dist value before it solves, and the two would clash.
     function phc_random_burst draw_direction(bit is_write);
       int saved_write = write_weight;
       int saved_read = read_weight;
