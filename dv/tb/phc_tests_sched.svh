@@ -977,56 +977,860 @@
     end
   endtask
 
-  // idle-first order: banks with queued requests are refreshed after every idle bank of the round
-  task automatic sched_idle_first_order();
-    int round_left;
-    bit [15:0] done;
-    int busy_early = 0;
-    int rounds = 0;
-    int refs = 0;
-    set_refresh(int'(PHC_REF_PER_BANK), 1, 8, 4, 1, 6, 1);
-    load_refresh(int'(PHC_REF_PER_BANK), 8);
-    backpressure(0, 100);
-    done = '0;
-    fork
-      begin
-        // reads to banks 0 to 3 of pseudo-channel 0 only, enough to keep them queued
-        repeat (6000) begin
-          while (master.ar_queue.size() < 16)
-            master.queue_read(unit_burst(1'b0, 8'($urandom_range(15)), mode0_addr(
-                0, 0, $urandom_range(3), $urandom_range(32767), $urandom_range(15))));
-          @(posedge clk);
+  // units and commands seen at the ports
+  typedef struct {
+    int pc;
+    int bank;
+    int row;
+    int col;
+    bit write;
+    longint accept;
+    longint posted;
+    longint insert_by;
+    longint issue;
+  } track_unit_t;
+
+  typedef struct {
+    longint cycle;
+    int kind;
+    int bank;
+  } track_cmd_t;
+
+  typedef struct {
+    longint start;
+    longint sure_end;
+    longint maybe_end;
+  } track_span_t;
+
+  localparam longint TRACK_NEVER = 64'sh3fff_ffff_ffff_ffff;
+
+  bit track_on;
+  longint track_cycle;
+  longint track_start;
+  longint track_end;
+  track_unit_t track_unit[$];
+  int track_waiting[bit [24:0]][$];
+  int track_bank_unit[2][16][$];
+  track_cmd_t track_row[2][$];
+  track_cmd_t track_col[2][$];
+  track_cmd_t track_ref[2][$];
+  track_span_t track_span[2][16][$];
+  int track_open_row[2][16];
+  longint track_open_at[2][16];
+  longint track_open_seed[2][16];
+  int track_unmatched;
+  int track_ambiguous;
+
+  // write bursts between AW and their last W beat, then until B
+  phc_axi_burst track_aw[$];
+  int track_aw_seq[$];
+  int track_w_sent;
+  int track_b_seq[$];
+  int track_burst_units[int][$];
+  int track_seq;
+
+  initial begin
+    foreach (track_open_at[pc, b]) track_open_at[pc][b] = TRACK_NEVER;
+  end
+
+  always @(posedge clk) track_step();
+
+  function automatic void track_map(bit [23:0] unit, output int pc, output int bank, output int row,
+                                    output int col);
+    bit [14:0] unit_row = unit[23:9];
+    bit unit_pc = unit[0];
+    bit [1:0] bg = unit[2:1];
+    bit [1:0] ba = sb.mem.map_mode ? unit[4:3] : unit[8:7];
+    bit [3:0] unit_col = sb.mem.map_mode ? unit[8:5] : unit[6:3];
+    unit_pc = unit_pc ^ (^(unit_row & sb.mem.hash_mask[0]));
+    bg[0] = bg[0] ^ (^(unit_row & sb.mem.hash_mask[1]));
+    bg[1] = bg[1] ^ (^(unit_row & sb.mem.hash_mask[2]));
+    ba[0] = ba[0] ^ (^(unit_row & sb.mem.hash_mask[3]));
+    ba[1] = ba[1] ^ (^(unit_row & sb.mem.hash_mask[4]));
+    pc = int'(unit_pc);
+    bank = int'({bg, ba});
+    row = int'(unit_row);
+    col = int'(unit_col);
+  endfunction
+
+  function automatic bit [24:0] track_key(bit write, int pc, int bank, int row, int col);
+    return {write, 1'(pc), 4'(bank), 15'(row), 4'(col)};
+  endfunction
+
+  function automatic int track_add(bit [23:0] unit, bit write);
+    track_unit_t u;
+    int index = track_unit.size();
+    track_map(unit, u.pc, u.bank, u.row, u.col);
+    u.write = write;
+    u.accept = track_cycle;
+    u.posted = TRACK_NEVER;
+    u.insert_by = TRACK_NEVER;
+    u.issue = TRACK_NEVER;
+    track_unit.push_back(u);
+    track_waiting[track_key(write, u.pc, u.bank, u.row, u.col)].push_back(index);
+    track_bank_unit[u.pc][u.bank].push_back(index);
+    return index;
+  endfunction
+
+  function automatic void track_step();
+    track_cycle++;
+    if (rst_n !== 1'b1) begin
+      for (int pc = 0; pc < 2; pc++) begin
+        track_ref[pc].delete();
+        for (int b = 0; b < 16; b++) track_open_at[pc][b] = TRACK_NEVER;
+      end
+      return;
+    end
+
+    // row commands, bank state and refresh record
+    for (int pc = 0; pc < 2; pc++) begin
+      int kind;
+      int bank;
+      if (row_valid[pc] !== 1'b1) continue;
+      kind = int'(row_type[pc*4+:4]);
+      bank = int'({row_bg[pc*2+:2], row_ba[pc*2+:2]});
+      if (kind == int'(PHC_ROW_ACT)) begin
+        track_open_row[pc][bank] = int'(row_addr[pc*15+:15]);
+        track_open_at[pc][bank]  = track_cycle;
+      end
+      if (kind == int'(PHC_ROW_PRE)) track_open_at[pc][bank] = TRACK_NEVER;
+      if (kind == int'(PHC_ROW_PREA))
+        for (int b = 0; b < 16; b++) track_open_at[pc][b] = TRACK_NEVER;
+      if (kind == int'(PHC_ROW_REFPB) || kind == int'(PHC_ROW_REFAB))
+        track_ref[pc].push_back('{track_cycle, kind, bank});
+      if (track_on) track_row[pc].push_back('{track_cycle, kind, bank});
+    end
+
+    // column commands close their unit
+    for (int pc = 0; pc < 2; pc++) begin
+      int kind;
+      int bank;
+      bit write;
+      bit [24:0] key;
+      if (col_valid[pc] !== 1'b1) continue;
+      kind  = int'(col_type[pc*2+:2]);
+      bank  = int'({col_bg[pc*2+:2], col_ba[pc*2+:2]});
+      write = (kind == int'(PHC_COL_WR) || kind == int'(PHC_COL_WRA));
+      if (kind == int'(PHC_COL_RDA) || kind == int'(PHC_COL_WRA)) track_open_at[pc][bank] = TRACK_NEVER;
+      if (!track_on) continue;
+      track_col[pc].push_back('{track_cycle, kind, bank});
+      key = track_key(write, pc, bank, track_open_row[pc][bank], int'(col_addr[pc*4+:4]));
+      if (!track_waiting.exists(key) || track_waiting[key].size() == 0) track_unmatched++;
+      else begin
+        if (track_waiting[key].size() > 1) track_ambiguous++;
+        track_unit[track_waiting[key].pop_front()].issue = track_cycle;
+      end
+    end
+    if (!track_on) return;
+
+    // write address, data and response
+    if (axi.awvalid && axi.awready) begin
+      phc_axi_burst burst = new;
+      burst.init(1'b0, axi.awid, axi.awaddr, int'(axi.awlen) + 1, axi.awsize, axi.awburst);
+      track_aw.push_back(burst);
+      track_aw_seq.push_back(track_seq);
+      track_seq++;
+    end
+    if (axi.wvalid && axi.wready) begin
+      if (track_aw.size() == 0) track_unmatched++;
+      else begin
+        phc_axi_burst burst = track_aw[0];
+        int seq = track_aw_seq[0];
+        if (!burst.decerr) track_burst_units[seq].push_back(track_add(burst.unit_of(track_w_sent), 1'b1));
+        track_w_sent++;
+        if (track_w_sent == burst.beats) begin
+          void'(track_aw.pop_front());
+          void'(track_aw_seq.pop_front());
+          track_b_seq.push_back(seq);
+          track_w_sent = 0;
         end
       end
-      begin
-        repeat (6000) begin
-          @(posedge clk);
-          if (u_dut.phc_phy_row_valid[0] && u_dut.phc_phy_row_type[3:0] == PHC_ROW_REFPB) begin
-            int bank = {u_dut.phc_phy_row_bg[1:0], u_dut.phc_phy_row_ba[1:0]};
-            refs++;
-            if (bank < 4 && (~done[15:4]) != 12'd0) busy_early++;
-            done[bank] = 1'b1;
-            if (done == 16'hffff) begin
-              done = '0;
-              rounds++;
-            end
+    end
+    if (axi.bvalid && axi.bready) begin
+      if (track_b_seq.size() == 0) track_unmatched++;
+      else begin
+        int seq = track_b_seq.pop_front();
+        if (track_burst_units.exists(seq)) begin
+          int units[$] = track_burst_units[seq];
+          foreach (units[i]) track_unit[units[i]].posted = track_cycle;
+          track_burst_units.delete(seq);
+        end
+      end
+    end
+
+    // read address
+    if (axi.arvalid && axi.arready) begin
+      phc_axi_burst burst = new;
+      burst.init(1'b0, axi.arid, axi.araddr, int'(axi.arlen) + 1, axi.arsize, axi.arburst);
+      if (!burst.decerr) for (int i = 0; i < burst.beats; i++) void'(track_add(burst.unit_of(i), 1'b0));
+    end
+  endfunction
+
+  // start from an idle port, so no unit is between handshake and column command
+  task automatic track_begin();
+    track_unit.delete();
+    track_waiting.delete();
+    for (int pc = 0; pc < 2; pc++) begin
+      track_row[pc].delete();
+      track_col[pc].delete();
+      for (int b = 0; b < 16; b++) begin
+        track_bank_unit[pc][b].delete();
+        track_span[pc][b].delete();
+      end
+    end
+    track_aw.delete();
+    track_aw_seq.delete();
+    track_b_seq.delete();
+    track_burst_units.delete();
+    track_w_sent = 0;
+    track_unmatched = 0;
+    track_ambiguous = 0;
+    @(posedge clk);
+    #1;
+    track_open_seed = track_open_at;
+    track_start = track_cycle;
+    track_on = 1'b1;
+  endtask
+
+  // writes may wait in their queue after their B handshake
+  task automatic track_drain(int limit);
+    int open = 0;
+    int waited = 0;
+    while (waited < limit) begin
+      while (open < track_unit.size() && track_unit[open].issue != TRACK_NEVER) open++;
+      if (open == track_unit.size()) break;
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // A unit is in its queue at the latest from the B handshake of its burst (writes), and no later
+  // than the pick of any unit of the same direction and channel accepted after it, because the
+  // front end emits units in acceptance order. It leaves at the pick before its column command.
+  task automatic track_finish(phc_dev_pkg::phc_timing_t t);
+    longint latest[2][2] = '{'{TRACK_NEVER, TRACK_NEVER}, '{TRACK_NEVER, TRACK_NEVER}};
+    int closing = sched_closing(t);
+    track_on  = 1'b0;
+    track_end = track_cycle;
+    for (int i = track_unit.size() - 1; i >= 0; i--) begin
+      track_unit_t u = track_unit[i];
+      int dir = int'(u.write);
+      if (u.issue != TRACK_NEVER && u.issue - 1 < latest[u.pc][dir]) latest[u.pc][dir] = u.issue - 1;
+      track_unit[i].insert_by = (u.posted < latest[u.pc][dir]) ? u.posted : latest[u.pc][dir];
+    end
+
+    // open spans per bank: surely open up to the closing command, possibly until its precharge
+    for (int pc = 0; pc < 2; pc++) begin
+      longint open_at[16] = track_open_seed[pc];
+      int r = 0;
+      int c = 0;
+      while (r < track_row[pc].size() || c < track_col[pc].size()) begin
+        bit take_row = (c == track_col[pc].size()) ||
+            (r < track_row[pc].size() && track_row[pc][r].cycle <= track_col[pc][c].cycle);
+        track_cmd_t e = take_row ? track_row[pc][r] : track_col[pc][c];
+        if (take_row) begin
+          r++;
+          if (e.kind == int'(PHC_ROW_ACT)) open_at[e.bank] = e.cycle;
+          for (int b = 0; b < 16; b++)
+          if (open_at[b] != TRACK_NEVER && ((e.kind == int'(PHC_ROW_PRE) && b == e.bank) ||
+                                            e.kind == int'(PHC_ROW_PREA))) begin
+            track_span[pc][b].push_back('{open_at[b], e.cycle - 1, e.cycle});
+            open_at[b] = TRACK_NEVER;
+          end
+        end else begin
+          c++;
+          if ((e.kind == int'(PHC_COL_RDA) || e.kind == int'(PHC_COL_WRA)) && open_at[e.bank] != TRACK_NEVER)
+          begin
+            track_span[pc][e.bank].push_back('{open_at[e.bank], e.cycle - 1, e.cycle + closing + 1});
+            open_at[e.bank] = TRACK_NEVER;
           end
         end
       end
-    join
-    $display("idle_first_order: %0d REFpb, %0d rounds, %0d busy banks before an idle one", refs,
-             rounds, busy_early);
-    check(rounds >= 2, $sformatf("only %0d refresh rounds seen", rounds));
-    check(busy_early == 0, $sformatf(
-          "%0d REFpb went to a bank with queued reads while idle banks remained", busy_early));
+      for (int b = 0; b < 16; b++)
+      if (open_at[b] != TRACK_NEVER) track_span[pc][b].push_back('{open_at[b], TRACK_NEVER, TRACK_NEVER});
+    end
+    check(track_unmatched == 0 && track_ambiguous == 0, $sformatf(
+          "port tracking: %0d commands or handshakes without a unit, %0d ambiguous matches",
+          track_unmatched,
+          track_ambiguous
+          ));
+    foreach (track_unit[i])
+    if (track_unit[i].issue == TRACK_NEVER) begin
+      fail($sformatf("port tracking: unit %0d (PC%0d bank %0d) never took a column command", i,
+                     track_unit[i].pc, track_unit[i].bank));
+      break;
+    end
+  endtask
+
+  // closed and without a unit that may be queued, over the whole window
+  function automatic bit track_idle(int pc, int bank, longint from, longint to);
+    foreach (track_span[pc][bank][i])
+    if (track_span[pc][bank][i].start <= to && track_span[pc][bank][i].maybe_end >= from) return 1'b0;
+    foreach (track_bank_unit[pc][bank][i]) begin
+      track_unit_t u = track_unit[track_bank_unit[pc][bank][i]];
+      if (u.accept <= to && u.issue >= from) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // surely open or surely holding a queued unit at every cycle of the window
+  function automatic bit track_busy(int pc, int bank, longint from, longint to);
+    longint first[$];
+    longint last[$];
+    longint reach = from - 1;
+    bit moved = 1'b1;
+    foreach (track_span[pc][bank][i]) begin
+      track_span_t s = track_span[pc][bank][i];
+      if (s.start <= to && s.sure_end >= from) begin
+        first.push_back(s.start);
+        last.push_back(s.sure_end);
+      end
+    end
+    foreach (track_bank_unit[pc][bank][i]) begin
+      track_unit_t u = track_unit[track_bank_unit[pc][bank][i]];
+      if (u.insert_by <= u.issue - 1 && u.insert_by <= to && u.issue - 1 >= from) begin
+        first.push_back(u.insert_by);
+        last.push_back(u.issue - 1);
+      end
+    end
+    while (moved && reach < to) begin
+      moved = 1'b0;
+      foreach (first[i])
+      if (first[i] <= reach + 1 && last[i] > reach) begin
+        reach = last[i];
+        moved = 1'b1;
+      end
+    end
+    return reach >= to;
+  endfunction
+
+  function automatic bit [31:0] mode1_addr(int pc, int bg, int ba, int row, int col);
+    return 32'(row) << 15 | 32'(col) << 11 | 32'(ba) << 9 | 32'(bg) << 7 | 32'(pc) << 6;
+  endfunction
+
+  function automatic bit [31:0] bank_addr(bit mode, int pc, int bank, int row, int col);
+    return mode ? mode1_addr(pc, bank / 4, bank % 4, row, col) : mode0_addr(pc, bank / 4, bank % 4, row, col);
+  endfunction
+
+  // idle-first order
+
+  // Busy banks get reads to random rows, each bank kept at depth reads between handshake and last
+  // beat, and a write every write_gap cycles in turn. With watermarks of 32 and 30 a write batch
+  // takes only a few writes, so every busy bank keeps queued writes that the B handshakes show.
+  task automatic idle_first_traffic(bit [15:0] busy[2], int depth, int write_gap, int cycles);
+    phc_axi_burst live[2][16][$];
+    int row = $urandom_range(32767);
+    int pairs[$];
+    int turn = 0;
+    for (int pc = 0; pc < 2; pc++)
+      for (int b = 0; b < 16; b++) if (busy[pc][b]) pairs.push_back(pc * 16 + b);
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      for (int pc = 0; pc < 2; pc++)
+      for (int b = 0; b < 16; b++) begin
+        if (!busy[pc][b]) continue;
+        while (live[pc][b].size() != 0 && live[pc][b][0].done) void'(live[pc][b].pop_front());
+        if (live[pc][b].size() < depth) begin
+          phc_axi_burst burst = unit_burst(1'b0, 8'(16 + b), bank_addr(1'b0, pc, b, row, $urandom_range(15)));
+          row = (row + 1) % 32768;
+          master.queue_read(burst);
+          live[pc][b].push_back(burst);
+        end
+      end
+      if (cycle % write_gap == 0) begin
+        int pair = pairs[turn];
+        turn = (turn + 1) % pairs.size();
+        master.queue_write(unit_burst(1'b1, 8'(pair % 16), bank_addr(1'b0, pair / 16, pair % 16, row,
+                                                                       $urandom_range(15))));
+        row = (row + 1) % 32768;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Every REFpb is checked against the per-bank order rule for any pick made between the previous
+  // REFpb and this one, with a margin for registered state. Only banks that the ports show surely
+  // idle or surely busy over that whole window count. Returns the REFpb checked on busy banks.
+  function automatic int idle_first_check(string label, int order, bit [15:0] busy[2],
+                                          phc_dev_pkg::phc_timing_t t, output int refs, output int rounds);
+    int margin = 4;
+    int busy_refs = 0;
+    int busy_sure = 0;
+    int decided = 0;
+    refs   = 0;
+    rounds = 0;
+    for (int pc = 0; pc < 2; pc++) begin
+      bit [15:0] done = '0;
+      longint last_ref[16];
+      foreach (last_ref[b]) last_ref[b] = -TRACK_NEVER;
+      foreach (track_ref[pc][k]) begin
+        track_cmd_t e = track_ref[pc][k];
+        if (e.kind == int'(PHC_ROW_REFPB) && k > 0 && e.cycle <= track_end) begin
+          longint from = track_ref[pc][k-1].cycle - 3 - margin;
+          longint to = e.cycle - 1 + margin;
+          bit sure_candidate[16];
+          bit maybe_candidate[16];
+          bit idle[16];
+          bit any_idle = 1'b0;
+          bit lower_idle = 1'b0;
+          bit lower_candidate = 1'b0;
+          bit lower_unsure = 1'b0;
+          bit target_busy;
+          int b = e.bank;
+          for (int a = 0; a < 16; a++) begin
+            sure_candidate[a] = !done[a] && last_ref[a] + t.rfc_pb + margin <= from;
+            maybe_candidate[a] = !done[a] && last_ref[a] + t.rfc_pb - margin <= to;
+          end
+          if (from >= track_start) begin
+            refs++;
+            check(maybe_candidate[b], $sformatf(
+                  "%s: PC%0d REFpb to bank %0d at %0d, which is refreshed this round (%h) or inside tRFCpb (last REFpb %0d)",
+                  label, pc, b, e.cycle, done, last_ref[b]));
+            for (int a = 0; a < 16; a++) begin
+              idle[a] = (a != b) && sure_candidate[a] && track_idle(pc, a, from, to);
+              if (idle[a]) any_idle = 1'b1;
+              if (idle[a] && a < b) lower_idle = 1'b1;
+              if (sure_candidate[a] && a < b) lower_candidate = 1'b1;
+              if (!done[a] && !sure_candidate[a] && a < b) lower_unsure = 1'b1;
+            end
+            target_busy = track_busy(pc, b, from, to);
+            if (busy[pc][b]) begin
+              busy_refs++;
+              if (target_busy) busy_sure++;
+            end
+            if (order == 0) begin
+              if (!lower_unsure) decided++;
+              check(!lower_candidate, $sformatf(
+                    "%s: PC%0d REFpb to bank %0d at %0d while a lower-numbered bank was a candidate since %0d (round %h)",
+                    label, pc, b, e.cycle, from, done));
+            end else begin
+              if (any_idle || target_busy) decided++;
+              check(!lower_idle, $sformatf(
+                    "%s: PC%0d REFpb to bank %0d at %0d while a lower-numbered candidate was idle over %0d..%0d (round %h)",
+                    label, pc, b, e.cycle, from, to, done));
+              check(!(target_busy && any_idle), $sformatf(
+                    "%s: PC%0d REFpb to busy bank %0d at %0d while an idle candidate remained over %0d..%0d (round %h)",
+                    label, pc, b, e.cycle, from, to, done));
+              check(!(target_busy && lower_candidate), $sformatf(
+                    "%s: PC%0d REFpb to busy bank %0d at %0d while a lower-numbered candidate remained (round %h)",
+                    label, pc, b, e.cycle, done));
+            end
+          end
+        end
+        if (e.kind == int'(PHC_ROW_REFPB)) begin
+          last_ref[e.bank] = e.cycle;
+          done[e.bank] = 1'b1;
+          if (done == 16'hffff) begin
+            done = '0;
+            if (e.cycle > track_start) rounds++;
+          end
+        end
+      end
+    end
+    $display("%s: %0d REFpb checked in %0d rounds, %0d with the choice decided at the ports, %0d of %0d to stimulus-busy banks surely busy",
+             label, refs, rounds, decided, busy_sure, busy_refs);
+    check(decided * 3 >= refs * 2, $sformatf(
+          "%s: only %0d of %0d REFpb had a choice decided at the ports", label, decided, refs));
+    return busy_sure;
+  endfunction
+
+  task automatic test_idle_first_order();
+    bit [15:0] busy[2];
+    backpressure(0, 100);
+    busy[0] = 16'h000f;
+    busy[1] = '0;
+    while ($countones(busy[1]) < 4) busy[1][$urandom_range(15)] = 1'b1;
+    for (int order = 1; order >= 0; order--) begin
+      phc_dev_pkg::phc_timing_t t;
+      int refs;
+      int rounds;
+      int busy_sure;
+      string label = $sformatf("idle_first_order ORDER %0d", order);
+      apb_write(PHC_R_SCH_WM, 32'd32 | 32'd30 << 8 | 32'd2 << 16);
+      apb_write(PHC_R_SCH_AGE, 32'd4095);
+      sched_load(int'(PHC_REF_PER_BANK), order, 2, 4, 0, 1, 0);
+      t = sched_table();
+      $display("%s: busy banks PC0 %h PC1 %h", label, busy[0], busy[1]);
+      track_begin();
+      idle_first_traffic(busy, 8, 3, order == 1 ? 16000 : 6000);
+      wait_idle();
+      track_drain(6000);
+      repeat (200) @(posedge clk);
+      track_finish(t);
+      busy_sure = idle_first_check(label, order, busy, t, refs, rounds);
+      check(rounds >= (order == 1 ? 16 : 6), $sformatf("%s: only %0d rounds over both channels", label, rounds));
+      if (order == 1)
+        check(busy_sure >= 2 * rounds, $sformatf(
+              "%s: only %0d REFpb to busy banks were surely busy in %0d rounds", label, busy_sure, rounds));
+    end
+  endtask
+
+  // claimed refresh on a saturated row bus
+
+  // reads to one row, so the bank stays open and its only PRE is the refresh engine's forced close
+  task automatic hold_stream(int pc, int bank, int row, int depth);
+    phc_axi_burst live[$];
+    int col = 0;
+    sched_streams++;
+    while (!sched_stream_stop) begin
+      while (live.size() != 0 && live[0].done) void'(live.pop_front());
+      if (live.size() < depth) begin
+        phc_axi_burst burst = unit_burst(1'b0, 8'(32 + pc * 16 + bank), bank_addr(1'b1, pc, bank, row, col));
+        col = (col + 1) % 16;
+        master.queue_read(burst);
+        live.push_back(burst);
+      end
+      @(posedge clk);
+    end
+    sched_streams--;
+  endtask
+
+  // single units without row locality on every bank but the held ones
+  task automatic scatter_traffic(bit [15:0] held[2], int write_pct, int reads_ahead, int writes_ahead);
+    bit [14:0] row = 15'($urandom);
+    sched_streams++;
+    while (!sched_stream_stop) begin
+      while (master.ar_queue.size() < reads_ahead || master.aw_queue.size() < writes_ahead) begin
+        bit write = master.aw_queue.size() < writes_ahead && (master.ar_queue.size() >= reads_ahead || percent(write_pct));
+        bit [31:0] addr;
+        do addr = $urandom & 32'h3fff_ffc0; while (held[addr[6]][{addr[8:7], addr[10:9]}]);
+        addr[29:15] = row;
+        row++;
+        if (write) master.queue_write(unit_burst(1'b1, 8'($urandom_range(15)), addr));
+        else master.queue_read(unit_burst(1'b0, 8'(64 + $urandom_range(15)), addr));
+      end
+      @(posedge clk);
+    end
+    sched_streams--;
+  endtask
+
+  // the first cycle from e0 at which the tracker permits a REFpb, given the ACTs before it
+  function automatic longint refpb_first_legal(int pc, int bank, longint e0, phc_dev_pkg::phc_timing_t t);
+    longint at = e0;
+    bit moved = 1'b1;
+    while (moved) begin
+      moved = 1'b0;
+      foreach (track_row[pc][i]) begin
+        track_cmd_t e = track_row[pc][i];
+        if (e.cycle >= at) break;
+        if (e.kind == int'(PHC_ROW_ACT) && e.bank != bank && e.cycle + t.rrd_s > at) begin
+          at = e.cycle + t.rrd_s;
+          moved = 1'b1;
+        end
+      end
+    end
+    return at;
+  endfunction
+
+  // Per held bank, a REFpb that follows its forced PRE is a claimed REF, so it must take the row bus
+  // in the first cycle the rules allow, ahead of any scheduler row command. With P 1 and no pull-in
+  // every REF is claimed, the REF k of a window falls between ticks k and k + 1, and so REF times
+  // minus k interval lengths spread over at most one interval.
+  function automatic void claim_check(string label, bit [15:0] held[2], int period,
+                                      phc_dev_pkg::phc_timing_t t);
+    int episodes = 0;
+    int natural = 0;
+    int late = 0;
+    int beaten = 0;
+    int row_cycles = 0;
+    for (int pc = 0; pc < 2; pc++) begin
+      longint low = TRACK_NEVER;
+      longint high = -TRACK_NEVER;
+      int k = 0;
+      int last_pre[16];
+      int last_ref = -1;
+      foreach (last_pre[b]) last_pre[b] = -1;
+      foreach (track_row[pc][i]) begin
+        track_cmd_t e = track_row[pc][i];
+        if (e.kind != int'(PHC_ROW_REFPB)) row_cycles++;
+        if (e.kind == int'(PHC_ROW_PRE)) last_pre[e.bank] = i;
+        if (e.kind == int'(PHC_ROW_ACT) || e.kind == int'(PHC_ROW_PREA)) begin
+          last_pre[e.bank] = -1;
+          if (e.kind == int'(PHC_ROW_PREA)) foreach (last_pre[b]) last_pre[b] = -1;
+        end
+        if (e.kind != int'(PHC_ROW_REFPB)) continue;
+
+        // tick spread
+        if (e.cycle - 64'(period * k) < low) low = e.cycle - 64'(period * k);
+        if (e.cycle - 64'(period * k) > high) high = e.cycle - 64'(period * k);
+        k++;
+
+        if (held[pc][e.bank]) begin
+          if (last_pre[e.bank] < 0) natural++;
+          else begin
+            longint close_at = track_row[pc][last_pre[e.bank]].cycle;
+            longint e0 = close_at + t.rp;
+            longint legal;
+            if (last_ref >= 0) begin
+              track_cmd_t p = track_row[pc][last_ref];
+              longint gap = 64'((p.bank == e.bank) ? t.rfc_pb : t.rrefd);
+              if (p.cycle + gap > e0) e0 = p.cycle + gap;
+            end
+            legal = refpb_first_legal(pc, e.bank, e0, t);
+            episodes++;
+            if (e.cycle != legal) begin
+              bit taken = 1'b0;
+              for (int j = last_pre[e.bank] + 1; j < i; j++)
+              if (track_row[pc][j].cycle >= legal) taken = 1'b1;
+              late++;
+              if (taken) beaten++;
+              check(1'b0, $sformatf(
+                    "%s: PC%0d claimed REFpb to bank %0d at %0d, forced PRE at %0d, first permitted cycle %0d%s",
+                    label, pc, e.bank, e.cycle, close_at, legal,
+                    taken ? ", a scheduler row command took the bus in between" : ""));
+            end
+          end
+          last_pre[e.bank] = -1;
+        end
+        last_ref = i;
+      end
+      $display("%s: PC%0d %0d REFpb, REF time minus k intervals spans %0d..%0d, interval %0d", label,
+               pc, k, low, high, period);
+      check(k > 20 && high - low <= 64'(period), $sformatf(
+            "%s: PC%0d REF times minus k intervals spread over %0d cycles, interval %0d: the debt passed P",
+            label, pc, high - low, period));
+    end
+    $display("%s: %0d forced closes followed by their REFpb, %0d held-bank REFpb after a natural close, %0d late (%0d behind a scheduler row command), other row commands on %0d of %0d channel cycles",
+             label, episodes, natural, late, beaten, row_cycles, 2 * (track_end - track_start));
+    check(episodes >= 40, $sformatf("%s: only %0d forced closes of held banks", label, episodes));
+  endfunction
+
+  // A DEBT sample at the claim level with no REFpb near it shows a claim that holds until the next
+  // REFpb. When that REFpb goes to a bank that took no ACT in the window, it is permitted in every
+  // cycle at least tRRD_S after the last ACT and tRREFD after the last REFpb, so a scheduler row
+  // command in such a cycle before the REFpb took the bus from a claimed refresh.
+  function automatic void claim_order_check(string label, int level, bit [15:0] quiet[2],
+                                            phc_dev_pkg::phc_timing_t t);
+    int margin = 6;
+    int claims = 0;
+    int lost = 0;
+    bit seen[int];
+    foreach (sched_debts[i])
+    for (int pc = 0; pc < 2; pc++) begin
+      longint sample = sched_debts[i].cycle;
+      int next = -1;
+      if (sched_debt(sched_debts[i], pc) < level || sample < track_start + 100 || sample > track_end) continue;
+      foreach (track_row[pc][j])
+      if (track_row[pc][j].kind == int'(PHC_ROW_REFPB) && track_row[pc][j].cycle > sample - 8) begin
+        next = j;
+        break;
+      end
+      if (next < 0 || track_row[pc][next].cycle <= sample + margin || !quiet[pc][track_row[pc][next].bank] ||
+          seen.exists(pc * 1000000 + next))
+        continue;
+      seen[pc * 1000000 + next] = 1'b1;
+      claims++;
+      for (int j = next - 1; j >= 0 && track_row[pc][j].cycle >= sample + margin; j--) begin
+        longint at = track_row[pc][j].cycle;
+        bit permitted = 1'b1;
+        for (int k = j - 1; k >= 0 && track_row[pc][k].cycle > at - 64'(t.rrd_s > t.rrefd ? t.rrd_s : t.rrefd); k--) begin
+          if (track_row[pc][k].kind == int'(PHC_ROW_ACT) && track_row[pc][k].cycle > at - 64'(t.rrd_s)) permitted = 1'b0;
+          if (track_row[pc][k].kind == int'(PHC_ROW_REFPB) && track_row[pc][k].cycle > at - 64'(t.rrefd)) permitted = 1'b0;
+        end
+        if (permitted) begin
+          lost++;
+          check(1'b0, $sformatf(
+                "%s: PC%0d row command %0d to bank %0d at %0d while the claimed REFpb to bank %0d (DEBT %0d at %0d) was permitted, REFpb at %0d",
+                label, pc, track_row[pc][j].kind, track_row[pc][j].bank, at, track_row[pc][next].bank,
+                sched_debt(sched_debts[i], pc), sample, track_row[pc][next].cycle));
+        end
+      end
+    end
+    $display("%s: %0d claims seen in DEBT samples ahead of a REFpb to a quiet bank, %0d row commands took a cycle the claimed REFpb was permitted",
+             label, claims, lost);
+  endfunction
+
+  task automatic test_ref_claim_saturated();
+    bit [15:0] held[2];
+    bit [15:0] quiet[2];
+    int at_claim = 0;
+    bit [14:0] masks[5] = '{default: 15'd0};
+    phc_dev_pkg::phc_timing_t t = sched_table();
+    int gap = (t.rrefd > t.rrd_s) ? t.rrefd : t.rrd_s;
+    int refwait = ((t.refi_pb - 1) >> 1) - 1 - sched_closing(t) - t.rp - gap;
+    int period;
+    string label;
+    backpressure(0, 100);
+    temp_hot = 1'b1;
+    table_write(int'(point), PHC_TF_REFWAIT, refwait);
+    program_map(1'b1, masks);
+    sched_load(int'(PHC_REF_PER_BANK), 1, 1, 0, 0, 1, 0);
+    t = sched_table();
+    period = (t.refi_pb - 1) >> 1;
+    label = $sformatf("ref_claim_saturated REFWAIT %0d", t.refwait);
+    for (int pc = 0; pc < 2; pc++) begin
+      held[pc] = '0;
+      while ($countones(held[pc]) < 4) held[pc][$urandom_range(15)] = 1'b1;
+    end
+    $display("%s: held banks PC0 %h PC1 %h", label, held[0], held[1]);
+
+    track_begin();
+    sched_stream_stop = 1'b0;
+    for (int pc = 0; pc < 2; pc++)
+    for (int b = 0; b < 16; b++)
+    if (held[pc][b]) begin
+      int row = $urandom_range(32767);
+      int bank = b;
+      int channel = pc;
+      fork
+        hold_stream(channel, bank, row, 6);
+      join_none
+    end
+    fork
+      scatter_traffic(held, 35, 10, 5);
+    join_none
+    sched_poll_start(2);
+    repeat (16000) @(posedge clk);
+    sched_poll_end();
+    sched_stream_end();
     wait_idle();
+    track_drain(2000);
+    track_finish(t);
+    claim_check(label, held, period, t);
+    sched_debt_bounds(label, 1, 0);
+
+    // With tRRD_S and tRRD_L of 8 the scheduler's ACTs take every cycle in which a REFpb becomes
+    // permitted, so pull-ins to the quiet banks starve below the claim level and each REF waits
+    // for its claim.
+    table_write(int'(point), 9, 8);
+    table_write(int'(point), 10, 8);
+    t = sched_table();
+    gap = (t.rrefd > t.rrd_s) ? t.rrefd : t.rrd_s;
+    table_write(int'(point), PHC_TF_REFWAIT, ((t.refi_pb - 1) >> 1) - 1 - sched_closing(t) - t.rp - gap);
+    sched_load(int'(PHC_REF_PER_BANK), 1, 3, 0, 0, 1, 0);
+    t = sched_table();
+    label = $sformatf("ref_claim_saturated tRRD %0d REFWAIT %0d", t.rrd_s, t.refwait);
+    quiet[0] = 16'h00ff;
+    quiet[1] = 16'h00ff;
+    track_begin();
+    sched_stream_stop = 1'b0;
+    fork
+      scatter_traffic(quiet, 35, 10, 5);
+    join_none
+    sched_poll_start(2);
+    repeat (12000) @(posedge clk);
+    sched_poll_end();
+    sched_stream_end();
+    wait_idle();
+    track_drain(2000);
+    track_finish(t);
+    temp_hot = 1'b0;
+    claim_order_check(label, 2, quiet, t);
+    sched_debt_bounds(label, 3, 0);
+    foreach (sched_debts[i])
+      for (int pc = 0; pc < 2; pc++)
+        if (sched_debt(sched_debts[i], pc) >= 2) at_claim++;
+    $display("%s: %0d DEBT samples at the claim level", label, at_claim);
+    check(at_claim >= 40, $sformatf("%s: only %0d DEBT samples at the claim level", label, at_claim));
+  endtask
+
+  // minimum batch on the column bus
+
+  // reads to banks 0 to 7 and writes to banks 8 to 15, so no entry waits on the other queue
+  task automatic batch_traffic(int reads_ahead, int writes_ahead);
+    int row = $urandom_range(32767);
+    sched_streams++;
+    while (!sched_stream_stop) begin
+      while (master.ar_queue.size() < reads_ahead) begin
+        master.queue_read(unit_burst(1'b0, 8'($urandom_range(15)), bank_addr(
+            1'b0, $urandom_range(1), $urandom_range(7), row, $urandom_range(15))));
+        row = (row + 1) % 32768;
+      end
+      while (master.aw_queue.size() < writes_ahead) begin
+        master.queue_write(unit_burst(1'b1, 8'($urandom_range(15)), bank_addr(
+            1'b0, $urandom_range(1), 8 + $urandom_range(7), row, $urandom_range(15))));
+        row = (row + 1) % 32768;
+      end
+      @(posedge clk);
+    end
+    sched_streams--;
+  endtask
+
+  // A run of column commands of one direction is one batch or more. It may end short of the
+  // minimum only when its queue could be empty at the switch, which the ports rule out when a
+  // unit of that direction was surely queued from before the run's last command until after the
+  // first command of the next run.
+  function automatic void batch_check(string label, int min_batch);
+    int margin = 2;
+    int checked = 0;
+    int short_runs = 0;
+    int histogram[8];
+    foreach (histogram[i]) histogram[i] = 0;
+    for (int pc = 0; pc < 2; pc++) begin
+      int first = 0;
+      int runs = 0;
+      while (first < track_col[pc].size()) begin
+        bit write = (track_col[pc][first].kind >= int'(PHC_COL_WR));
+        int next = first;
+        while (next < track_col[pc].size() && (track_col[pc][next].kind >= int'(PHC_COL_WR)) == write) next++;
+        if (runs > 0 && next < track_col[pc].size()) begin
+          int length = next - first;
+          longint from = track_col[pc][next-1].cycle - 1 - margin;
+          longint to = track_col[pc][next].cycle + margin;
+          bit queued = 1'b0;
+          foreach (track_unit[i]) begin
+            track_unit_t u = track_unit[i];
+            if (u.pc == pc && u.write == write && u.insert_by <= from && u.issue - 1 >= to) begin
+              queued = 1'b1;
+              break;
+            end
+          end
+          histogram[(length >= 7 * min_batch / 4) ? 7 : (4 * length) / min_batch]++;
+          if (queued) begin
+            checked++;
+            if (length < min_batch) begin
+              short_runs++;
+              check(1'b0, $sformatf(
+                    "%s: PC%0d %s batch of %0d column commands from %0d to %0d, minimum %0d, with a %s surely queued",
+                    label, pc, write ? "write" : "read", length, track_col[pc][first].cycle,
+                    track_col[pc][next-1].cycle, min_batch, write ? "write" : "read"));
+            end
+          end
+        end
+        runs++;
+        first = next;
+      end
+    end
+    $display("%s: %0d batches ended with their queue surely holding a unit, %0d shorter than %0d; runs by quarter of the minimum %p",
+             label, checked, short_runs, min_batch, histogram);
+    check(checked >= 100, $sformatf("%s: only %0d batches decided at the ports", label, checked));
+  endfunction
+
+  task automatic test_min_batch_length();
+    // high, low, minimum batch, age cap
+    int settings[3][4] = '{'{1, 0, 8, 64}, '{4, 2, 16, 1}, '{24, 8, 40, 4}};
+    backpressure(0, 100);
+    foreach (settings[s]) begin
+      phc_dev_pkg::phc_timing_t t;
+      string label = $sformatf(
+          "min_batch_length high %0d low %0d min %0d cap %0d",
+          settings[s][0],
+          settings[s][1],
+          settings[s][2],
+          settings[s][3]
+      );
+      set_refresh(int'(PHC_REF_OFF), 1, 8, 4, 1, 6, 1);
+      dev_refresh_cfg(int'(PHC_REF_OFF), 8);
+      sched_batching(settings[s][0], settings[s][1], settings[s][2], settings[s][3]);
+      t = sched_table();
+      track_begin();
+      sched_stream_stop = 1'b0;
+      fork
+        batch_traffic(4, 4);
+      join_none
+      repeat (8000) @(posedge clk);
+      sched_stream_end();
+      wait_idle();
+      track_drain(2000);
+      track_finish(t);
+      batch_check(label, settings[s][2]);
+    end
   endtask
 
   task automatic sched_tests(string name, output bit found);
     found = 1'b1;
     case (name)
       "ref_rowhit_hold": test_ref_rowhit_hold();
-      "idle_first_order": sched_idle_first_order();
+      "idle_first_order": test_idle_first_order();
       "ref_temp_mid_window": test_ref_temp_mid_window();
       "wtr_after_refresh": test_wtr_after_refresh();
       "write_b_readback_minbatch": test_write_b_readback_minbatch();
@@ -1038,6 +1842,8 @@
       "ref_rounding": test_ref_rounding();
       "idle_first_trfcpb": test_idle_first_trfcpb();
       "refresh_counters_match": test_refresh_counters_match();
+      "ref_claim_saturated": test_ref_claim_saturated();
+      "min_batch_length": test_min_batch_length();
       default: found = 1'b0;
     endcase
   endtask
