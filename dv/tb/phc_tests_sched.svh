@@ -1350,14 +1350,22 @@
   // Every REFpb is checked against the per-bank order rule for any pick made between the previous
   // REFpb and this one, with a margin for registered state. Only banks that the ports show surely
   // idle or surely busy over that whole window count. Returns the REFpb checked on busy banks.
-  function automatic int idle_first_check(string label, int order, bit [15:0] busy[2],
-                                          phc_dev_pkg::phc_timing_t t, output int refs, output int rounds);
+  function automatic void idle_first_verdict(bit apply, bit ok, string text, inout int wrong);
+    if (!ok) wrong++;
+    if (apply) check(ok, text);
+  endfunction
+
+  // With apply low the choices against the rule are only counted.
+  function automatic int idle_first_check(string label, int order, bit apply, bit [15:0] busy[2],
+                                          phc_dev_pkg::phc_timing_t t, output int refs, output int rounds,
+                                          output int wrong);
     int margin = 4;
     int busy_refs = 0;
     int busy_sure = 0;
     int decided = 0;
     refs   = 0;
     rounds = 0;
+    wrong  = 0;
     for (int pc = 0; pc < 2; pc++) begin
       bit [15:0] done = '0;
       longint last_ref[16];
@@ -1382,9 +1390,9 @@
           end
           if (from >= track_start) begin
             refs++;
-            check(maybe_candidate[b], $sformatf(
+            idle_first_verdict(apply, maybe_candidate[b], $sformatf(
                   "%s: PC%0d REFpb to bank %0d at %0d, which is refreshed this round (%h) or inside tRFCpb (last REFpb %0d)",
-                  label, pc, b, e.cycle, done, last_ref[b]));
+                  label, pc, b, e.cycle, done, last_ref[b]), wrong);
             for (int a = 0; a < 16; a++) begin
               idle[a] = (a != b) && sure_candidate[a] && track_idle(pc, a, from, to);
               if (idle[a]) any_idle = 1'b1;
@@ -1399,20 +1407,20 @@
             end
             if (order == 0) begin
               if (!lower_unsure) decided++;
-              check(!lower_candidate, $sformatf(
+              idle_first_verdict(apply, !lower_candidate, $sformatf(
                     "%s: PC%0d REFpb to bank %0d at %0d while a lower-numbered bank was a candidate since %0d (round %h)",
-                    label, pc, b, e.cycle, from, done));
+                    label, pc, b, e.cycle, from, done), wrong);
             end else begin
               if (any_idle || target_busy) decided++;
-              check(!lower_idle, $sformatf(
+              idle_first_verdict(apply, !lower_idle, $sformatf(
                     "%s: PC%0d REFpb to bank %0d at %0d while a lower-numbered candidate was idle over %0d..%0d (round %h)",
-                    label, pc, b, e.cycle, from, to, done));
-              check(!(target_busy && any_idle), $sformatf(
+                    label, pc, b, e.cycle, from, to, done), wrong);
+              idle_first_verdict(apply, !(target_busy && any_idle), $sformatf(
                     "%s: PC%0d REFpb to busy bank %0d at %0d while an idle candidate remained over %0d..%0d (round %h)",
-                    label, pc, b, e.cycle, from, to, done));
-              check(!(target_busy && lower_candidate), $sformatf(
+                    label, pc, b, e.cycle, from, to, done), wrong);
+              idle_first_verdict(apply, !(target_busy && lower_candidate), $sformatf(
                     "%s: PC%0d REFpb to busy bank %0d at %0d while a lower-numbered candidate remained (round %h)",
-                    label, pc, b, e.cycle, done));
+                    label, pc, b, e.cycle, done), wrong);
             end
           end
         end
@@ -1426,6 +1434,7 @@
         end
       end
     end
+    if (!apply) return busy_sure;
     $display("%s: %0d REFpb checked in %0d rounds, %0d with the choice decided at the ports, %0d of %0d to stimulus-busy banks surely busy",
              label, refs, rounds, decided, busy_sure, busy_refs);
     check(decided * 3 >= refs * 2, $sformatf(
@@ -1443,6 +1452,7 @@
       phc_dev_pkg::phc_timing_t t;
       int refs;
       int rounds;
+      int wrong;
       int busy_sure;
       string label = $sformatf("idle_first_order ORDER %0d", order);
       apb_write(PHC_R_SCH_WM, 32'd32 | 32'd30 << 8 | 32'd2 << 16);
@@ -1456,11 +1466,18 @@
       track_drain(6000);
       repeat (200) @(posedge clk);
       track_finish(t);
-      busy_sure = idle_first_check(label, order, busy, t, refs, rounds);
+      busy_sure = idle_first_check(label, order, 1'b1, busy, t, refs, rounds, wrong);
       check(rounds >= (order == 1 ? 16 : 6), $sformatf("%s: only %0d rounds over both channels", label, rounds));
       if (order == 1)
         check(busy_sure >= 2 * rounds, $sformatf(
               "%s: only %0d REFpb to busy banks were surely busy in %0d rounds", label, busy_sure, rounds));
+
+      // the fixed order is the choice of an idle-first engine that sees every bank busy
+      if (order == 0) begin
+        void'(idle_first_check(label, 1, 1'b0, busy, t, refs, rounds, wrong));
+        $display("%s: the idle-first rule finds %0d wrong choices in the fixed order", label, wrong);
+        check(wrong > 0, $sformatf("%s: the idle-first rule finds no wrong choice in the fixed order", label));
+      end
     end
   endtask
 
