@@ -1209,7 +1209,7 @@
   // front end emits units in acceptance order. It leaves at the pick before its column command.
   task automatic track_finish(phc_dev_pkg::phc_timing_t t);
     longint latest[2][2] = '{'{TRACK_NEVER, TRACK_NEVER}, '{TRACK_NEVER, TRACK_NEVER}};
-    int closing = sched_closing(t);
+    longint closing = 64'(sched_closing(t));
     track_on  = 1'b0;
     track_end = track_cycle;
     for (int i = track_unit.size() - 1; i >= 0; i--) begin
@@ -1219,7 +1219,7 @@
       track_unit[i].insert_by = (u.posted < latest[u.pc][dir]) ? u.posted : latest[u.pc][dir];
     end
 
-    // open spans per bank: surely open up to the closing command, possibly until its precharge
+    // open spans per bank, surely open up to the closing command and possibly until its precharge
     for (int pc = 0; pc < 2; pc++) begin
       longint open_at[16] = track_open_seed[pc];
       int r = 0;
@@ -1359,7 +1359,7 @@
   function automatic int idle_first_check(string label, int order, bit apply, bit [15:0] busy[2],
                                           phc_dev_pkg::phc_timing_t t, output int refs, output int rounds,
                                           output int wrong);
-    int margin = 4;
+    longint margin = 4;
     int busy_refs = 0;
     int busy_sure = 0;
     int decided = 0;
@@ -1385,8 +1385,8 @@
           bit target_busy;
           int b = e.bank;
           for (int a = 0; a < 16; a++) begin
-            sure_candidate[a] = !done[a] && last_ref[a] + t.rfc_pb + margin <= from;
-            maybe_candidate[a] = !done[a] && last_ref[a] + t.rfc_pb - margin <= to;
+            sure_candidate[a] = !done[a] && last_ref[a] + 64'(t.rfc_pb) + margin <= from;
+            maybe_candidate[a] = !done[a] && last_ref[a] + 64'(t.rfc_pb) - margin <= to;
           end
           if (from >= track_start) begin
             refs++;
@@ -1529,8 +1529,8 @@
       foreach (track_row[pc][i]) begin
         track_cmd_t e = track_row[pc][i];
         if (e.cycle >= at) break;
-        if (e.kind == int'(PHC_ROW_ACT) && e.bank != bank && e.cycle + t.rrd_s > at) begin
-          at = e.cycle + t.rrd_s;
+        if (e.kind == int'(PHC_ROW_ACT) && e.bank != bank && e.cycle + 64'(t.rrd_s) > at) begin
+          at = e.cycle + 64'(t.rrd_s);
           moved = 1'b1;
         end
       end
@@ -1575,7 +1575,7 @@
           if (last_pre[e.bank] < 0) natural++;
           else begin
             longint close_at = track_row[pc][last_pre[e.bank]].cycle;
-            longint e0 = close_at + t.rp;
+            longint e0 = close_at + 64'(t.rp);
             longint legal;
             if (last_ref >= 0) begin
               track_cmd_t p = track_row[pc][last_ref];
@@ -1617,7 +1617,7 @@
   // command in such a cycle before the REFpb took the bus from a claimed refresh.
   function automatic void claim_order_check(string label, int level, bit [15:0] quiet[2],
                                             phc_dev_pkg::phc_timing_t t);
-    int margin = 6;
+    longint margin = 6;
     int claims = 0;
     int lost = 0;
     bit seen[int];
@@ -1767,7 +1767,7 @@
   // unit of that direction was surely queued from before the run's last command until after the
   // first command of the next run.
   function automatic void batch_check(string label, int min_batch);
-    int margin = 2;
+    longint margin = 2;
     int checked = 0;
     int short_runs = 0;
     int histogram[8];
