@@ -15,11 +15,18 @@ SYN_F := syn/asap7/asap7.f
 MACRO_SIM := syn/asap7/sim/fakeregfile_64x64.v
 TB_F := -f dv/tb/dev.f -f dv/tb/tb.f -f dv/tb/regs_dpi.f -f dv/checkers/checkers.f
 
-.PHONY: all ci lint test test-plain unit unit-btt elab model formal coverage mutants mutants-ci synth gate-sim gate-x clean tb
+.PHONY: all ci lint test test-plain unit unit-btt elab model formal coverage mutants synth gate-sim gate-x clean tb
 
 all: lint elab test
 
-ci: lint elab test formal coverage mutants-ci
+# each stage in turn, with its wall time
+CI_STAGES := lint elab test formal coverage mutants
+ci:
+	@for stage in $(CI_STAGES); do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$stage || { echo "ci stage $$stage failed"; exit 1; }; \
+	  echo "ci stage $$stage: $$(( $$(date +%s) - start )) s"; \
+	done
 
 lint:
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module phc_top
@@ -82,15 +89,11 @@ model:
 formal:
 	scripts/run_formal.sh $(BUILD)/formal $(JOBS)
 
-coverage: test
+coverage:
 	scripts/run_coverage.sh $(TESTS)
 
 mutants:
 	scripts/mutants.sh run dv/mutants.tsv $(BUILD)/mutants $(JOBS)
-
-# the refresh engine's share stays out of ci while one of its planted faults survives (README)
-mutants-ci:
-	scripts/mutants.sh run dv/mutants.tsv $(BUILD)/mutants $(JOBS) fe sch btt rrp fpu regs
 
 synth:
 	scripts/run_synth.sh $(BUILD)/synth

@@ -107,7 +107,8 @@
     int waited;
     traffic.random_windows(4, 32'h1_0000);
     traffic.id_count = 16;
-    traffic.long_pct = 20;
+    traffic.short_weight = 80;
+    traffic.long_weight = 20;
     backpressure(0, 100);
 
     // all-bank without pull-in or continuous mode, so a busy bank holds the debt up
