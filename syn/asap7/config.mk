@@ -1,5 +1,8 @@
-export DESIGN_NAME = phc_top
-export DESIGN_NICKNAME = phc_top
+# the top module of the run, phc_top for synthesis of the whole block
+PHC_UNIT ?= phc_top
+
+export DESIGN_NAME = $(PHC_UNIT)
+export DESIGN_NICKNAME = $(PHC_UNIT)
 export PLATFORM = asap7
 
 export VERILOG_FILES = $(PHC_FILES)
@@ -8,15 +11,37 @@ export SDC_FILE = $(PHC_ROOT)/syn/asap7/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+# hold is repaired with margin because routed parasitics at the fast corner eat a few picoseconds
+export HOLD_SLACK_MARGIN = 30
+
+ifeq ($(PHC_UNIT),phc_top)
+export SYNTH_HIERARCHICAL = 1
+else
+# per-corner slack, read by scripts/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(PHC_ROOT)/syn/asap7/corners.tcl
+endif
+
+# the write-data and reorder buffers are fakeregfile_64x64 macros
+ifneq ($(filter phc_fe phc_rrp,$(PHC_UNIT)),)
+export CORE_UTILIZATION = 30
+endif
+
+# the queues are hard macros from their own runs (PHC_QUEUE_DIR)
+ifeq ($(PHC_UNIT),phc_sch)
+PHC_QUEUES = $(foreach q,phc_sch_rq phc_sch_wq,$(PHC_QUEUE_DIR)/$(q)/results/asap7/$(q)/base/$(q))
+export ADDITIONAL_LEFS += $(addsuffix .lef,$(PHC_QUEUES))
+export ADDITIONAL_LIBS += $(addsuffix _WC.lib,$(PHC_QUEUES))
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib $(addsuffix _BC.lib,$(PHC_QUEUES))
+export ADDITIONAL_GDS = $(foreach q,phc_sch_rq phc_sch_wq,$(PHC_QUEUE_DIR)/$(q)/results/asap7/$(q)/base/6_final.gds)
+endif

@@ -9,9 +9,17 @@ set_input_delay -min 100 -clock clk $data_inputs
 set_output_delay -max 900 -clock clk [all_outputs]
 set_output_delay -min 100 -clock clk [all_outputs]
 
+# a unit run has only some of these ports
+proc phc_false_from {pattern} {
+  set ports [get_ports -quiet $pattern]
+  if {[llength $ports] > 0} {
+    set_false_path -from $ports
+  }
+}
+
 # reset is asserted asynchronously and released through the reset synchronizer
-set_false_path -from [get_ports rst_n]
+phc_false_from rst_n
 # these inputs are asynchronous and enter through the two-flop synchronizer
-set_false_path -from [get_ports {phc_temp_hot phc_clk_ack}]
+phc_false_from {phc_temp_hot phc_clk_ack}
 # the granted point is held stable while the acknowledge is high and is sampled after it is synchronized
-set_false_path -from [get_ports phc_clk_ack_point*]
+phc_false_from phc_clk_ack_point*
