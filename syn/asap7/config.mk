@@ -23,7 +23,11 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 # hold is repaired with margin because routed parasitics at the fast corner eat a few picoseconds
-export HOLD_SLACK_MARGIN = 30
+export HOLD_SLACK_MARGIN = 10
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PHC_ROOT)/syn/asap7/cts_repair.tcl
+# the units have wide buses on a small die, so pins go on every track
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 ifeq ($(PHC_UNIT),phc_top)
 export SYNTH_HIERARCHICAL = 1
@@ -37,8 +41,16 @@ ifneq ($(filter phc_fe phc_rrp,$(PHC_UNIT)),)
 export CORE_UTILIZATION = 30
 endif
 
+# a queue is laid out as a block for the scheduler, whose power grid and routing use M6 and up
+ifneq ($(filter phc_sch_rq phc_sch_wq,$(PHC_UNIT)),)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+export CORE_UTILIZATION = 35
+endif
+
 # the queues are hard macros from their own runs (PHC_QUEUE_DIR)
 ifeq ($(PHC_UNIT),phc_sch)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 PHC_QUEUES = $(foreach q,phc_sch_rq phc_sch_wq,$(PHC_QUEUE_DIR)/$(q)/results/asap7/$(q)/base/$(q))
 export ADDITIONAL_LEFS += $(addsuffix .lef,$(PHC_QUEUES))
 export ADDITIONAL_LIBS += $(addsuffix _WC.lib,$(PHC_QUEUES))
