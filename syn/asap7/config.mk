@@ -22,12 +22,14 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# the units have wide buses on a small die, so pins go on every track
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # hold is repaired with margin because routed parasitics at the fast corner eat a few picoseconds
 export HOLD_SLACK_MARGIN = 10
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PHC_ROOT)/syn/asap7/cts_repair.tcl
-# the units have wide buses on a small die, so pins go on every track
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 ifeq ($(PHC_UNIT),phc_top)
 export SYNTH_HIERARCHICAL = 1
