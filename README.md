@@ -86,6 +86,27 @@ Cells and flops per unit from `make synth`:
 The worst path of every unit closes with at least 560 ps to spare. The scheduler and tracker share the
 worst path (refresh request through the row arbiter into the tracker's PREA readiness).
 
+### Layout
+
+Every unit is laid out on its own with the stock OpenROAD flow on ASAP7, at 3.0 ns with the block's
+constraints and with the product parameters (`make pnr` runs all units in turn, `make pnr PHC_UNIT=phc_ref`
+runs one). A unit that the block has once per pseudo-channel (scheduler, tracker, refresh engine) is laid
+out as one instance. The scheduler is too large to route in one run on the build machine, so each of its two
+queues (`u_rq` with 64 entries, `u_wq` with 32) is laid out as a block of its own and placed as a hard macro
+in the scheduler's run. `scripts/sch_split.py` writes a wrapper for each queue instance with the parameters
+that `phc_sch` passes, and a copy of `phc_sch` that instantiates the wrappers. The queue blocks route on M2
+to M5 only, because the scheduler's power grid and routing use M6 and up.
+
+Setup slack is taken at the slow corner (WC) and hold slack at the fast corner (BC), after detailed routing
+with extracted parasitics. Cells are the placed standard cells without fill (tap cells, buffers and hold
+buffers included), area is that of the cells and macros, and utilization is that area over the core area.
+`scripts/pnr_report.py` prints the table from the flow's reports and fails on a missing report, an unparsed
+line, an unrouted net, a routing violation or a negative slack.
+
+| unit | top module | cells | flops | area (um^2) | utilization | setup WC (ps) | hold BC (ps) | routing DRC | make target |
+|---|---|---|---|---|---|---|---|---|---|
+| refresh engine (one) | `phc_ref` | 1,711 | 94 | 173.7 | 47.9% | +1110.8 | +6.2 | 0 | `make pnr PHC_UNIT=phc_ref` |
+
 ## Known issues
 
 Each line is a missed target, a weakness or an item not yet built, with its reason.
