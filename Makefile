@@ -14,7 +14,7 @@ SYN_F := syn/asap7/asap7.f
 MACRO_SIM := syn/asap7/sim/fakeregfile_64x64.v
 TB_F := -f dv/tb/dev.f -f dv/tb/tb.f -f dv/tb/regs_dpi.f -f dv/checkers/checkers.f
 
-.PHONY: all ci lint test unit unit-btt elab model formal coverage mutants mutants-ci synth pnr clean tb
+.PHONY: all ci lint test unit unit-btt elab model formal coverage mutants mutants-ci synth pnr pnr-report clean tb
 
 all: lint elab test
 
@@ -79,6 +79,9 @@ PNR_UNITS := phc_ref phc_fpu phc_regs phc_fe phc_btt phc_rrp phc_sch_wq phc_sch_
 
 pnr:
 	scripts/run_pnr.sh $(BUILD)/pnr $(or $(PHC_UNIT),$(PNR_UNITS))
+
+pnr-report:
+	scripts/pnr_report.py $(BUILD)/pnr $(or $(PHC_UNIT),$(PNR_UNITS))
 
 clean:
 	rm -rf $(BUILD)
