@@ -103,9 +103,15 @@ buffers included), area is that of the cells and macros, and utilization is that
 `scripts/pnr_report.py` prints the table from the flow's reports and fails on a missing report, an unparsed
 line, an unrouted net, a routing violation or a negative slack.
 
+The 50 ps clock uncertainty applies to hold as well as setup, so nearly every flop needs hold buffers at the
+fast corner, and inputs that go straight into a flop need several at the slow corner. The hold repair after
+clock tree synthesis is therefore allowed to add up to 60% new buffers (`syn/asap7/cts_repair.tcl`). In the
+power unit, 4,028 of the 8,837 cells are buffers inserted by timing repair.
+
 | unit | top module | cells | flops | area (um^2) | utilization | setup WC (ps) | hold BC (ps) | routing DRC | make target |
 |---|---|---|---|---|---|---|---|---|---|
 | refresh engine (one) | `phc_ref` | 1,711 | 94 | 173.7 | 47.9% | +1110.8 | +6.2 | 0 | `make pnr PHC_UNIT=phc_ref` |
+| frequency and power unit | `phc_fpu` | 8,837 | 523 | 833.1 | 64.5% | +746.8 | +6.7 | 0 | `make pnr PHC_UNIT=phc_fpu` |
 
 ## Known issues
 
