@@ -30,6 +30,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN = 10
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PHC_ROOT)/syn/asap7/cts_repair.tcl
+export PHC_HOLD_BUFFER_PERCENT = 60
 
 ifeq ($(PHC_UNIT),phc_top)
 export SYNTH_HIERARCHICAL = 1
@@ -38,9 +39,10 @@ else
 export POST_FINAL_REPORT_TCL = $(PHC_ROOT)/syn/asap7/corners.tcl
 endif
 
-# the write-data and reorder buffers are fakeregfile_64x64 macros
+# the write-data and reorder buffers are fakeregfile_64x64 macros, at the end of a long clock tree
 ifneq ($(filter phc_fe phc_rrp,$(PHC_UNIT)),)
 export CORE_UTILIZATION = 30
+export PHC_HOLD_BUFFER_PERCENT = 250
 endif
 
 # a queue is laid out as a block for the scheduler, whose power grid and routing use M6 and up
