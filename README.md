@@ -112,6 +112,7 @@ power unit, 4,028 of the 8,837 cells are buffers inserted by timing repair.
 |---|---|---|---|---|---|---|---|---|---|
 | refresh engine (one) | `phc_ref` | 1,711 | 94 | 173.7 | 47.9% | +1110.8 | +6.2 | 0 | `make pnr PHC_UNIT=phc_ref` |
 | frequency and power unit | `phc_fpu` | 8,837 | 523 | 833.1 | 64.5% | +746.8 | +6.7 | 0 | `make pnr PHC_UNIT=phc_fpu` |
+| register file | `phc_regs` | 12,822 | 1,394 | 1425.5 | 50.1% | +337.2 | +6.7 | 0 | `make pnr PHC_UNIT=phc_regs` |
 
 ## Known issues
 
