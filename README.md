@@ -89,30 +89,48 @@ worst path (refresh request through the row arbiter into the tracker's PREA read
 ### Layout
 
 Every unit is laid out on its own with the stock OpenROAD flow on ASAP7, at 3.0 ns with the block's
-constraints and with the product parameters (`make pnr` runs all units in turn, `make pnr PHC_UNIT=phc_ref`
-runs one). A unit that the block has once per pseudo-channel (scheduler, tracker, refresh engine) is laid
-out as one instance. The scheduler is too large to route in one run on the build machine, so each of its two
-queues (`u_rq` with 64 entries, `u_wq` with 32) is laid out as a block of its own and placed as a hard macro
-in the scheduler's run. `scripts/sch_split.py` writes a wrapper for each queue instance with the parameters
-that `phc_sch` passes, and a copy of `phc_sch` that instantiates the wrappers. The queue blocks route on M2
-to M5 only, because the scheduler's power grid and routing use M6 and up.
+constraints and with the product parameters. `make pnr` runs all units in turn and `make pnr
+PHC_UNIT=phc_ref` runs one. Each run has its own folder under `build/pnr`, and `build/pnr/runs.log` records
+when each run started and ended. Layout is not part of `make ci`. A unit that the block has once per
+pseudo-channel (scheduler, tracker, refresh engine) is laid out as one instance.
+
+The scheduler is too large to route in one run on the build machine, so each of its two queues (`u_rq` with
+64 entries, `u_wq` with 32) is laid out as a block of its own (`phc_sch_rq`, `phc_sch_wq`) and placed as a
+hard macro, from its abstract, in the scheduler's run. `scripts/sch_split.py` writes a wrapper for each queue
+instance with the parameters that `phc_sch` passes, and a copy of `phc_sch` that instantiates the wrappers.
+The queue blocks route on M2 to M5 only, because the scheduler's power grid and routing use M6 and up. The
+scheduler's run needs both queue runs in the same folder, which `make pnr` runs first.
 
 Setup slack is taken at the slow corner (WC) and hold slack at the fast corner (BC), after detailed routing
 with extracted parasitics. Cells are the placed standard cells without fill (tap cells, buffers and hold
 buffers included), area is that of the cells and macros, and utilization is that area over the core area.
-`scripts/pnr_report.py` prints the table from the flow's reports and fails on a missing report, an unparsed
-line, an unrouted net, a routing violation or a negative slack.
-
-The 50 ps clock uncertainty applies to hold as well as setup, so nearly every flop needs hold buffers at the
-fast corner, and inputs that go straight into a flop need several at the slow corner. The hold repair after
-clock tree synthesis is therefore allowed to add up to 60% new buffers (`syn/asap7/cts_repair.tcl`). In the
-power unit, 4,028 of the 8,837 cells are buffers inserted by timing repair.
+`scripts/pnr_report.py` (or `make pnr-report`) prints the table from the flow's reports and fails on a
+missing report, an unparsed line, an unrouted net, a routing violation or a negative slack.
 
 | unit | top module | cells | flops | area (um^2) | utilization | setup WC (ps) | hold BC (ps) | routing DRC | make target |
 |---|---|---|---|---|---|---|---|---|---|
 | refresh engine (one) | `phc_ref` | 1,711 | 94 | 173.7 | 47.9% | +1110.8 | +6.2 | 0 | `make pnr PHC_UNIT=phc_ref` |
 | frequency and power unit | `phc_fpu` | 8,837 | 523 | 833.1 | 64.5% | +746.8 | +6.7 | 0 | `make pnr PHC_UNIT=phc_fpu` |
 | register file | `phc_regs` | 12,822 | 1,394 | 1425.5 | 50.1% | +337.2 | +6.7 | 0 | `make pnr PHC_UNIT=phc_regs` |
+| front end | `phc_fe` | no result | | | | | | | `make pnr PHC_UNIT=phc_fe` |
+| bank and timing tracker (one) | `phc_btt` | no result | | | | | | | `make pnr PHC_UNIT=phc_btt` |
+| read return path | `phc_rrp` | not run | | | | | | | `make pnr PHC_UNIT=phc_rrp` |
+| scheduler write queue | `phc_sch_wq` | not run | | | | | | | `make pnr PHC_UNIT=phc_sch_wq` |
+| scheduler read queue | `phc_sch_rq` | not run | | | | | | | `make pnr PHC_UNIT=phc_sch_rq` |
+| scheduler (one), queues as macros | `phc_sch` | not run | | | | | | | `make pnr PHC_UNIT=phc_sch` |
+
+The 50 ps clock uncertainty applies to hold as well as setup, and the minimum input delay of 100 ps is
+taken from the ideal clock edge while the capturing flops see the propagated clock. Nearly every flop
+therefore needs hold buffers at the fast corner, and an input that goes straight into a flop needs several.
+The hold repair after clock tree synthesis may add up to 60% new buffers (`syn/asap7/cts_repair.tcl`), 250%
+in the units with RAM macros. In the power unit, 4,028 of the 8,837 cells are buffers inserted by timing
+repair, and in the register file 2,793 of 12,822.
+
+The front end's first run stopped in clock tree synthesis. The AXI write data goes from the input ports
+straight into the write-data-buffer macros, whose clock arrives 213 ps after the ideal edge at the fast
+corner (291 ps at the slow corner). With the 100 ps minimum input delay, the 50 ps uncertainty and the
+macro's 50 ps hold time, each of the 1,152 data bits needs about 190 ps of added delay at the fast corner and
+245 ps at the slow corner, and the repair reached its buffer limit at -90 ps after 7,735 buffers.
 
 ## Known issues
 
