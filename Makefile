@@ -15,7 +15,7 @@ SYN_F := syn/asap7/asap7.f
 MACRO_SIM := syn/asap7/sim/fakeregfile_64x64.v
 TB_F := -f dv/tb/dev.f -f dv/tb/tb.f -f dv/tb/regs_dpi.f -f dv/checkers/checkers.f
 
-.PHONY: all ci lint test test-plain unit unit-btt elab model formal coverage mutants synth gate-sim gate-x clean tb
+.PHONY: all ci lint test test-plain unit unit-btt elab model formal coverage mutants synth pnr pnr-report gate-sim gate-x clean tb
 
 all: lint elab test
 
@@ -107,6 +107,15 @@ gate-sim:
 
 gate-x:
 	scripts/run_gate_x.sh $(BUILD)/synth $(BUILD)/gate_x
+
+# smallest first, the scheduler after the queue runs whose abstracts it places
+PNR_UNITS := phc_ref phc_fpu phc_regs phc_fe phc_btt phc_rrp phc_sch_wq phc_sch_rq phc_sch
+
+pnr:
+	scripts/run_pnr.sh $(BUILD)/pnr $(or $(PHC_UNIT),$(PNR_UNITS))
+
+pnr-report:
+	scripts/pnr_report.py $(BUILD)/pnr $(or $(PHC_UNIT),$(PNR_UNITS))
 
 clean:
 	rm -rf $(BUILD)
