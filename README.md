@@ -21,46 +21,73 @@ The design is hand-written Verilog-2005 with a class-based SystemVerilog testben
 |---|---|
 | AXI4 slave, INCR/WRAP/FIXED bursts of every size, lengths up to 256, DECERR at or above 1 GiB | built, tested at the top level |
 | 64 reads and 32 writes in flight per pseudo-channel, per-ID read order, B in AW order | built, tested at the top level, proved in SymbiYosys at small sizes |
-| Address mapping in two modes with a programmable XOR bank hash | built |
-| First-ready oldest-first scheduling, age cap, read/write batching, bank-group interleave | built |
-| Bank and timing tracker for every timing parameter of the active table | built, unit testbench |
-| All-bank and per-bank refresh, postpone and pull-in, forced close, continuous mode, temperature halving | built, proved in SymbiYosys |
-| Three frequency points, frequency switch through self-refresh, idle power-down | built |
-| APB register file and register header (`sw/phc_regs.h`) | built |
+| Address mapping in two modes with a programmable XOR bank hash | built, tested at the top level |
+| First-ready oldest-first scheduling, age cap with promotion, read/write batching with a minimum batch, bank-group interleave | built, tested at the top level, queue order proved at small sizes |
+| Bank and timing tracker for every timing parameter of the active table | built, unit testbench, every spacing checked by the device model at the top level |
+| All-bank and per-bank refresh, postpone and pull-in, idle-first or fixed order, forced close, continuous mode, temperature halving | built, tested at the top level, proved in SymbiYosys at small sizes |
+| Three frequency points, frequency switch through self-refresh, idle power-down | built, tested at the top level |
+| APB register file and register header (`sw/phc_regs.h`) | built, tested at the top level |
 
-## Layout
+## Folders
 
 | folder | contents |
 |---|---|
 | `rtl/` | RTL, one folder per unit, `.f` file lists, `rtl/phc_top.f` for the whole design |
-| `dv/` | testbench (`dv/tb`), bound checkers (`dv/checkers`), tracker unit testbench (`dv/unit/btt`), test list |
-| `formal/` | SymbiYosys proofs of the refresh engine, read return path, write side and scheduler queue; eqy configuration for a planted fault |
+| `dv/` | testbench (`dv/tb`), bound checkers and cover groups (`dv/checkers`), tracker unit testbench (`dv/unit/btt`), gate-level reset testbench (`dv/gate`), test lists, planted-fault table, cover-point exclusions |
+| `formal/` | SymbiYosys proofs of the refresh engine, read return path, write side and scheduler queue, and the eqy configuration of a planted fault |
 | `model/` | Murphi models of the ordering contract and of the scheduler and return pipeline |
-| `syn/` | ASAP7 synthesis configuration, constraints and the RAM wrapper on `fakeregfile_64x64` |
-| `doc/` | specification (`doc/interface.rst`), unit notes, design review, model notes |
+| `syn/` | ASAP7 configuration and constraints for synthesis and layout, the RAM wrapper on `fakeregfile_64x64` and its simulation model |
+| `doc/` | specification (`doc/interface.rst`), unit notes, verification plan, design review, model notes |
 | `sw/` | register header |
 
 ## Build and test
 
-The test command is `make ci`, which runs `make lint`, `make elab`, `make unit` (the tracker unit
-testbench), `make formal`, `make coverage` and `make mutants-ci` (the planted faults of every unit but the
-refresh engine, see the known issues). `make coverage` runs every test list on the coverage build and judges
-each run as `make test` does, so `make ci` builds the testbench and runs the lists once. `make test` runs the
-same lists on the plain build. `.ci/run` installs what is missing and calls it. Other targets are
-`make mutants` (all 30 planted faults), `make model` (needs the Debian package rumur) and `make synth` (needs
-the OpenROAD flow in `$FLOW_HOME`, `NUM_CORES` limits its threads). Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy are
-used.
+The test command is `make ci`. It runs these stages in turn and prints the wall time of each:
 
-Two targets check the netlist that `make synth` leaves in `build/synth`, and fail if it is missing:
+| stage | what runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the simulation and the synthesis build |
+| `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make test` | the tracker unit testbench, then every top-level test list on the coverage build of the testbench, with every bound checker; known issues (`dv/known_issues.list`) are reported and do not fail the stage |
+| `make formal` | every SymbiYosys task under `formal/` |
+| `make coverage` | line and branch coverage of `rtl/` and every cover-point bin, from the data of the `make test` runs |
+| `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each on a copy of the tree |
+
+`.ci/run` installs what is missing and calls `make ci`. `make test-plain` runs the same lists on the faster
+build without coverage. Outside CI, `make model` runs the Murphi models (Debian package rumur), `make synth`
+synthesizes and times the whole block, `make pnr` lays out every unit, and two targets check the netlist that
+`make synth` leaves in `build/synth`:
 
 | target | what runs |
 |---|---|
-| `make gate-sim` | Yosys reads the cell functions from the ASAP7 liberty files that synthesis used, flattens them into the netlist and writes a simulation netlist to `build/gate_sim`. Verilator runs one top-level test on it (`GATE_TEST`, `smoke` by default, seed `GATE_SEED`) with the RAM macro's model `syn/asap7/sim/fakeregfile_64x64.v` and without the bound checkers, which name RTL modules. |
+| `make gate-sim` | Yosys reads the cell functions from the ASAP7 liberty files that synthesis used, flattens them into the netlist and writes a simulation netlist to `build/gate_sim`. Verilator runs one top-level test on it (`GATE_TEST`, `smoke` by default, seed `GATE_SEED`) with the RAM macro's model and without the bound checkers, which name RTL modules. |
 | `make gate-x` | Icarus runs the netlist with the PDK's own Verilog cell models and `dv/gate/phc_gate_x_tb.sv`. Every flop and RAM word starts X, and every payload input is X. Reset is held for 20 cycles and released, and the clock-change handshake is answered. The check fails if any of 20 control outputs (AWREADY, WREADY, ARREADY, BVALID, RVALID, PREADY, PSLVERR, both pseudo-channels' row and column command valids and types, both write-data valids, the device reset, the clock-change request and point) is X or Z at a falling edge from the second clock edge of reset to 1,000 cycles after its release. |
 
-With two jobs on a loaded machine, `make gate-sim` took 29 minutes (Verilator needs about 8 GB for the
-netlist) and `make gate-x` 8 minutes. `rand_mixed` seed 11 was also run on the gate-level testbench binary
-(`build/gate_sim/obj/phc_tb`, with the plusargs of `scripts/run_tests.sh`) and passed in 12 minutes.
+Verilator 5.052 with z3 for `randomize()`, slang, Yosys with `read_slang`, SymbiYosys, eqy, Icarus 13 and the
+OpenROAD flow in `$FLOW_HOME` are used. `NUM_CORES` limits the flow's threads.
+
+## Random traffic
+
+Random AXI traffic comes from `phc_random_burst`, a burst class with `rand` fields and constraint blocks,
+drawn through a `phc_traffic` mix (`dv/tb/phc_tb_pkg.sv`). The constraints keep every burst legal: the ID in
+the test's range, sizes of 1 to 64 bytes, FIXED bursts of 1 to 16 beats, WRAP bursts of 2, 4, 8 or 16 beats
+from an aligned start, and INCR bursts of up to 256 beats that never cross a 4 KB boundary. Each test sets
+`dist` weights for the direction, burst type, full or narrow size, length class (1 to 4, 5 to 16 or 17 to 256
+beats), unaligned start, INCR bursts that end on the last beat of a page, and the address region (the test's
+windows, four hot rows, the whole 1 GiB, or above it for DECERR). Data and strobes are filled in
+`post_randomize`.
+
+One solved burst costs about 35 ms of CPU in Verilator's solver, so the start address and the length are
+assembled after the solver from narrow fields. A test solves at most 500 bursts by default, and later bursts
+of the same mix replay one of the last 512 solved bursts with new data and strobes. The `rand_*` tests solve
+every burst. The performance tests keep their own direct generators.
+
+| test | traffic |
+|---|---|
+| `rand_mixed` | 3,000 bursts of every type over four 64 KB windows and one 4 KB page, 32 IDs, backpressure, temperature toggles, and the hashed mapping on odd seeds |
+| `rand_wrap_narrow` | 1,500 bursts, 80% WRAP or FIXED and 80% narrow, over three 4 KB pages, half the starts unaligned and half the write beats with partial strobes |
+| `rand_long_incr` | 600 INCR bursts over all 256 IDs in 64 KB windows and the whole memory, half of them 17 to 256 beats long and half ending on a page boundary |
+| `rand_hot_raw` | 1,200 bursts, 70% in four hot rows and 10% DECERR, reads that repeat recent writes under another ID, and RREADY or BREADY held low for 100 to 800 cycles at a time |
 
 ## Measured results
 
@@ -70,40 +97,48 @@ Peak is one 512-bit R beat per cycle.
 | figure | target | measured | make target |
 |---|---|---|---|
 | sequential 64-byte reads, per-bank refresh | at least 88% of peak | 100.0% | `make test` (perf_seq_read) |
-| random 64-byte reads | at least 65% of peak | 99.2% | `make test` (perf_rand_read) |
-| per-bank refresh cost on random reads, against refresh off | at most 3% | -0.2% | `make test` (perf_refresh_cost) |
-| p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 67 cycles | `make test` (perf_latency) |
-| the same with all-bank refresh | reported only | 106 cycles | `make test` (perf_latency) |
-| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement | not negative | +563.7 ps | `make synth` |
-| cells and flops of the whole design | | 235,448 and 24,091 | `make synth` |
-| synthesized netlist, one top-level test | passes | `smoke` seed 1 passes (67,108 cycles, 10 checks), `rand_mixed` seed 11 passes (122,365 cycles, 6,003 checks) | `make gate-sim` |
-| synthesized netlist from X through reset, 20 control outputs | all known | all known through 1,000 cycles after the release | `make gate-x` |
-| refresh proofs: debt bound, forced-close progress, claim implies a permitted REF, per mode | proved | all pass, k-induction at depth 8 | `make formal` |
+| random 64-byte reads | at least 65% of peak | 98.9% | `make test` (perf_rand_read) |
+| per-bank refresh cost on random reads, against refresh off | at most 3% | 0.6% | `make test` (perf_refresh_cost) |
+| p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 66 cycles | `make test` (perf_latency) |
+| the same with all-bank refresh | reported only | 108 cycles | `make test` (perf_latency) |
+| top-level test runs on fixed seeds, with the tracker unit testbench | all pass | 88 of 88 | `make test` |
+| refresh engine proofs: debt bound, forced-close progress, claim implies a permitted REF, per mode | proved | all pass, k-induction at depth 8 | `make formal` |
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
 | scheduler queue proofs at DEPTH 4: age order, nothing lost or duplicated, a linked entry after its write | proved | all pass, k-induction at depth 2 | `make formal` |
-| top-level test runs on fixed seeds | all pass | 76 of 78, the other two listed below | `make coverage` |
-| planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 27 killed, 1 proved equivalent, 1 waived, 1 survivor | `make mutants` |
-| line and branch coverage of `rtl/`, over Verilator's coverage points (1,056 line and 379 branch points) | 90% each | 99.4% line, 98.4% branch | `make coverage` |
-| cover points of the verification plan, as covergroup bins | every bin hit or excluded with a reason | 268 of 278 hit, 10 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
+| line and branch coverage of `rtl/`, over Verilator's coverage points (1,064 line and 379 branch points) | 90% each | 99.4% line, 98.7% branch | `make coverage` |
+| cover points of the verification plan (`doc/verification_plan.rst`), as covergroup bins | every bin hit or excluded with a reason | 268 of 278 hit, 10 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
+| planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | MUTANTS_FIG | `make mutants` |
+| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement | not negative | +461.8 ps | `make synth` |
+| cells and flops of the whole design | | 239,683 and 24,117 | `make synth` |
+| synthesized netlist, one top-level test | passes | GATE_SIM_FIG | `make gate-sim` |
+| synthesized netlist from X through reset, 20 control outputs | all known | GATE_X_FIG | `make gate-x` |
 
 With the reference device's short tFAW and tRRD, random 64-byte reads are limited by the data bus and not
 by activations, which is why the random figure is close to the sequential one.
+
+Wall time of each `make ci` stage, from one run of `.ci/run` in a fresh clone on an 8-core machine that was
+also running a layout:
+
+| stage | lint | elab | test | formal | coverage | mutants | total |
+|---|---|---|---|---|---|---|---|
+| seconds | 18 | 10 | 693 | 123 | 4 | CI_MUT | CI_TOTAL |
 
 Cells and flops per unit from `make synth`:
 
 | unit | cells | flops |
 |---|---|---|
-| scheduler (both) | 157,000 | 11,768 |
-| read return path | 29,237 | 5,266 |
-| tracker (both) | 25,718 | 3,872 |
+| scheduler (both) | 161,158 | 11,794 |
+| read return path | 29,312 | 5,266 |
+| tracker (both) | 25,576 | 3,872 |
 | register file | 8,565 | 1,394 |
-| front end | 8,232 | 1,074 |
+| front end | 8,334 | 1,074 |
 | frequency and power unit | 4,281 | 523 |
-| refresh engine (both) | 2,402 | 188 |
+| refresh engine (both) | 2,444 | 188 |
 
-The worst path of every unit closes with at least 560 ps to spare. The scheduler and tracker share the
-worst path (refresh request through the row arbiter into the tracker's PREA readiness).
+The worst path of the block (+461.8 ps) runs from a scheduler's registered row command into the tracker's
+PREA readiness. Of the named paths, the refresh request through the row arbiter into the same readiness
+has +481.7 ps and the ACT row-hit broadcast into the read queue +712.2 ps.
 
 ### Layout
 
@@ -153,43 +188,29 @@ macro's 50 ps hold time, each of the 1,152 data bits needs about 190 ps of added
 
 ## Known issues
 
-Each line is a missed target, a weakness or an item not yet built, with its reason.
+Each line is a missed target, a weakness or an item not yet built, with its reason. No release is declared
+while layout is incomplete.
 
-- Layout (`make pnr`) has not been run. Timing comes from `make synth` before placement, with zero wire
-  load after fanout buffering, so wire delay is not in the +563.7 ps figure.
+- Layout (`make pnr`) passes for the refresh engine, the power unit and the register file. The front end's
+  first run stopped in the hold repair after clock tree synthesis (see Layout above), the tracker's run had
+  not finished when these figures were taken, and the read return path and the scheduler (its two queues
+  and the scheduler with the queues as macros) have not been run. Until every unit passes, timing of those
+  units comes from `make synth` before placement, with zero wire load after fanout buffering.
+- The hold constraints (50 ps uncertainty at hold as well as setup, and minimum input delays taken from the
+  ideal clock edge) make the hold repair insert many buffers, 4,028 of the power unit's 8,837 cells.
 - The design has about 24,100 flops against the architecture's budget of about 17,000, and the two
   schedulers are two thirds of the cells. The 64-entry collapsing read queues are the main cost.
-- Ten cover-point bins are excluded with their reasons in `dv/coverage_exclusions.list`: AXI4 lengths that
-  the protocol forbids, and events the design or the register constraints rule out (power-down ended by
-  front-end work alone, SRX exactly tCKESR after SRE, a read exactly RL + 2 before PDE or SRE, the debt
-  reaching P for P above one). The one exclusion from line and branch coverage is the register file's
-  elaboration-time functions.
-- The refresh proofs hold at small sizes only (REFWAIT up to 3, tRFCab up to 7, tREFI up to 60 cycles, tRRD_S
-  up to 3) by k-induction at depth 8.
 - The wait bound of the oldest read and write past the age cap (specification, Scheduling) counts one
-  batch of the other queue. Traffic that keeps the batch turning before the unit's own column command,
-  or more row hits of the other queue to its bank than MIN_BATCH, can make the wait longer, and with
-  MIN_BATCH below 2 no bound is given. No test builds such traffic yet.
-- The Murphi models leave out DECERR, refresh claims, the power unit's hold, more than one bank and reset.
-- `pd_after_access` reaches the write-to-PDE spacing exactly but the read-to-PDE spacing only with four
-  cycles to spare, because the idle condition waits for the issued-read FIFOs to empty.
-- A read DECERR and a write DECERR in the same cycle give one DECERR pulse. The ERR bit is sticky, so
-  software still sees it.
-- A change of the address mapping takes effect at a configuration load while frozen bursts may still be in
-  the front end. Software must change the mapping only with no AXI traffic outstanding.
-- Planted fault 19 (the refresh engine never marks its requests urgent) survives every test. Urgency
-  changes the order only when a scheduler row command competes in the same cycle, which auto-precharge
-  makes rare. The refresh engine's faults stay out of the `ci` target until a test with a saturated row
-  bus catches it; `make mutants` runs all 30.
-- The new test `idle_first_order` fails (listed in `dv/known_issues.list`). The one REFpb it flags went to a
-  bank that had no queued read at that cycle, which the specification allows, so the test's expectation is
-  too strict: its stimulus does not keep every busy bank queued. It must track queued reads from the ports.
-- One planted fault is waived: a wrong batch count that ends batches early. It costs bandwidth without a
-  wrong command or data, and the directed test that would catch it (minimum batch length on the column
-  bus) is not written yet. Planted fault 1 reads the always-zero bit above the queue's valid vector, so it
-  leaves the logic unchanged. Its row is proved equivalent by eqy (`formal/eqy/mutant1.eqy`) at DEPTH 4,
-  where the changed term is the same as at every depth. At the product depths eqy splits the queue into
-  about 12,800 partitions and needs over an hour, so the table's proof does not run there.
+  batch of the other queue. A batch turns for the other queue's cap or watermark once it reaches MIN_BATCH,
+  even if its own promoted head has not issued, so more row hits of the other queue to the head's bank than
+  MIN_BATCH, or younger entries in other banks that use up the minimum first, can make the wait longer. With
+  MIN_BATCH below 2 the specification gives no bound, and adversarial traffic could starve a promoted head.
+  This was found by reasoning. A directed test of it did not reproduce a long wait (304 cycles) and is not
+  in the lists.
+- The refresh proofs hold at small sizes only (REFWAIT up to 3, tRFCab up to 7, tREFI up to 60 cycles, tRRD_S
+  up to 3) by k-induction at depth 8, and they leave out the power unit's hold. The power-down term of the
+  debt-bound register constraints is checked in simulation only (`pd_hold_debt_bound` and the refresh
+  checker).
 - The read return path proofs hold at two slots per pseudo-channel and 1-bit IDs, the write side proofs at
   2-bit IDs, bursts of up to four beats and a B FIFO of four, and the scheduler queue proofs at DEPTH 4. At
   four slots per pseudo-channel and at DEPTH 8 the inductions did not finish within five and ten minutes.
@@ -198,5 +219,29 @@ Each line is a missed target, a weakness or an item not yet built, with its reas
   ordering table and that a complete head is granted whenever there is room, not a bound on the wait.
 - The scheduler queue proof takes the link bit as given. That the scheduler links a read to the right write
   is checked in simulation only.
+- A scheduler queue drops an insert into a full queue when no column is picked in the same cycle. This cannot
+  happen while reorder-buffer slots and write-buffer slots equal the queue depths, and a bound assertion
+  checks that no insert arrives at a full queue.
+- Planted fault 1 reads the always-zero bit above the queue's valid vector, so it leaves the logic unchanged.
+  Its row is proved equivalent by eqy (`formal/eqy/mutant1.eqy`) at DEPTH 4, where the changed term is the
+  same as at every depth. At the product depths eqy splits the queue into about 12,800 partitions and needs
+  over an hour, so the table's proof does not run there.
+- Ten cover-point bins are excluded with their reasons in `dv/coverage_exclusions.list`: AXI4 lengths that
+  the protocol forbids, and events the design or the register constraints rule out (power-down ended by
+  front-end work alone, SRX exactly tCKESR after SRE, a read exactly RL + 2 before PDE or SRE, the debt
+  reaching P for P above one). The one exclusion from line and branch coverage is the register file's
+  elaboration-time functions.
+- `idle_first_order` decides queued requests from the ports and assumes that the front end emits units in
+  acceptance order, which the front-end unit note states and the specification does not.
+- Random tests solve at most 500 bursts each by default (the `rand_*` tests solve all). Later bursts replay
+  the address, ID and length of a solved one with new data and strobes. Windows must be powers of two and
+  aligned to their size.
+- The Murphi models leave out DECERR, refresh claims, the power unit's hold, more than one bank and reset.
+- `pd_after_access` reaches the write-to-PDE spacing exactly but the read-to-PDE spacing only with four
+  cycles to spare, because the idle condition waits for the issued-read FIFOs to empty.
+- A read DECERR and a write DECERR in the same cycle give one DECERR pulse. The ERR bit is sticky, so
+  software still sees it.
+- A change of the address mapping takes effect at a configuration load while frozen bursts may still be in
+  the front end. Software must change the mapping only with no AXI traffic outstanding.
 - The device model reports random PHY values in the first cycle of simulation, before the reset reaches the
   flops. The testbench clears that log before the test starts.
