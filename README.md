@@ -108,11 +108,11 @@ Peak is one 512-bit R beat per cycle.
 | scheduler queue proofs at DEPTH 4: age order, nothing lost or duplicated, a linked entry after its write | proved | all pass, k-induction at depth 2 | `make formal` |
 | line and branch coverage of `rtl/`, over Verilator's coverage points (1,064 line and 379 branch points) | 90% each | 99.4% line, 98.7% branch | `make coverage` |
 | cover points of the verification plan (`doc/verification_plan.rst`), as covergroup bins | every bin hit or excluded with a reason | 268 of 278 hit, 10 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
-| planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | MUTANTS_FIG | `make mutants` |
+| planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement | not negative | +461.8 ps | `make synth` |
 | cells and flops of the whole design | | 239,683 and 24,117 | `make synth` |
-| synthesized netlist, one top-level test | passes | GATE_SIM_FIG | `make gate-sim` |
-| synthesized netlist from X through reset, 20 control outputs | all known | GATE_X_FIG | `make gate-x` |
+| synthesized netlist, one top-level test | passes | `smoke` seed 1 passes (67,108 cycles, 10 checks), and `rand_mixed` seed 11 passes run by hand, on the netlist of the RTL before the scheduler rename and age count | `make gate-sim` |
+| synthesized netlist from X through reset, 20 control outputs | all known | all known through 1,000 cycles after the release | `make gate-x` |
 
 With the reference device's short tFAW and tRRD, random 64-byte reads are limited by the data bus and not
 by activations, which is why the random figure is close to the sequential one.
@@ -122,7 +122,7 @@ also running a layout:
 
 | stage | lint | elab | test | formal | coverage | mutants | total |
 |---|---|---|---|---|---|---|---|
-| seconds | 18 | 10 | 693 | 123 | 4 | CI_MUT | CI_TOTAL |
+| seconds | 18 | 10 | 693 | 123 | 4 | 2,803 | 3,651 (about 61 minutes) |
 
 Cells and flops per unit from `make synth`:
 
@@ -180,6 +180,11 @@ The hold repair after clock tree synthesis may add up to 60% new buffers (`syn/a
 in the units with RAM macros. In the power unit, 4,028 of the 8,837 cells are buffers inserted by timing
 repair, and in the register file 2,793 of 12,822.
 
+The three finished runs did not use exactly the configuration in the tree, which settled while they ran.
+The refresh engine's run used the flow's own hold repair (115 buffers added), the power unit's run started
+placement with a 30 ps hold margin before it became 10 ps, and the register file's run used the current
+repair with its default share. They have not been rerun with the final configuration.
+
 The front end's first run stopped in clock tree synthesis. The AXI write data goes from the input ports
 straight into the write-data-buffer macros, whose clock arrives 213 ps after the ideal edge at the fast
 corner (291 ps at the slow corner). With the 100 ps minimum input delay, the 50 ps uncertainty and the
@@ -196,8 +201,14 @@ while layout is incomplete.
   not finished when these figures were taken, and the read return path and the scheduler (its two queues
   and the scheduler with the queues as macros) have not been run. Until every unit passes, timing of those
   units comes from `make synth` before placement, with zero wire load after fanout buffering.
-- The hold constraints (50 ps uncertainty at hold as well as setup, and minimum input delays taken from the
-  ideal clock edge) make the hold repair insert many buffers, 4,028 of the power unit's 8,837 cells.
+- Inputs that go straight into a flop or a RAM macro need hold buffers equal to the clock insertion delay,
+  because the 100 ps minimum input delay is taken from the ideal clock edge and the 50 ps uncertainty applies
+  to hold as well. The front end's write data into the write-data-buffer macros needs about 190 ps per bit at
+  the fast corner, which the hold repair did not reach, and in the power unit 4,028 of 8,837 cells are hold
+  and timing repair buffers. How the launching side's clock latency enters the minimum input delay is still
+  to be decided in the constraints.
+- CI takes about 61 minutes against its aim of thirty, on an 8-core machine that was also running a layout.
+  The 30 planted faults take 47 minutes of it, because each builds the whole testbench.
 - The design has about 24,100 flops against the architecture's budget of about 17,000, and the two
   schedulers are two thirds of the cells. The 64-entry collapsing read queues are the main cost.
 - The wait bound of the oldest read and write past the age cap (specification, Scheduling) counts one
