@@ -111,7 +111,7 @@ Peak is one 512-bit R beat per cycle.
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement | not negative | +461.8 ps | `make synth` |
 | cells and flops of the whole design | | 239,683 and 24,117 | `make synth` |
-| synthesized netlist, one top-level test | passes | `smoke` seed 1 passes (67,108 cycles, 10 checks), and `rand_mixed` seed 11 passes run by hand, on the netlist of the RTL before the scheduler rename and age count | `make gate-sim` |
+| synthesized netlist, one top-level test | passes | `smoke` seed 1 passes on the netlist of the current RTL (67,111 cycles, 10 checks, 18 minutes with six jobs). `rand_mixed` seed 11 passed, run by hand, on the netlist of the RTL before the scheduler rename and age count | `make gate-sim` |
 | synthesized netlist from X through reset, 20 control outputs | all known | all known through 1,000 cycles after the release | `make gate-x` |
 
 With the reference device's short tFAW and tRRD, random 64-byte reads are limited by the data bus and not
