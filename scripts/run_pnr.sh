@@ -6,7 +6,9 @@ shift
 root=$(pwd)
 mkdir -p "$out"
 files=$(scripts/flatten_f.sh syn/asap7/asap7.f | sed "s|^|$root/|")
-python3 scripts/sch_split.py "$root" "$out/split" || exit 1
+case " $* " in
+  *" phc_sch"*) python3 scripts/sch_split.py "$root" "$out/split" || exit 1 ;;
+esac
 export PHC_ROOT=$root
 export PHC_QUEUE_DIR=$out
 export TMPDIR=/tmp
