@@ -42,7 +42,7 @@ endif
 # the write-data and reorder buffers are fakeregfile_64x64 macros, at the end of a long clock tree
 ifneq ($(filter phc_fe phc_rrp,$(PHC_UNIT)),)
 export CORE_UTILIZATION = 30
-export PHC_HOLD_BUFFER_PERCENT = 250
+export PHC_HOLD_BUFFER_PERCENT = 100
 endif
 
 # a queue is laid out as a block for the scheduler, whose power grid and routing use M6 and up
