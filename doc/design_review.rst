@@ -1,11 +1,10 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who were given only the
-requirements and the plan. Each finding below is a concrete failing case that was worked through the plan,
-followed by the change made and the test or run that covers it. The "Status" column says whether that test
-or run exists and passes in the current tree; the known-issues list in the README carries every row that is
-not yet covered.
+The plan was reviewed before design work, independently of its writing and from the requirements and the
+plan alone. Each finding below is a concrete failing case that was worked through the plan, followed by the
+change made and the test or run that covers it. The "Status" column says whether that test or run exists
+and passes in the current tree. The known issues of the README carry every row that is not yet covered.
 
 .. list-table::
    :header-rows: 1
@@ -66,7 +65,7 @@ not yet covered.
        they reach the queues during self-refresh.
      - high
      - The front end freezes between units at a switch request and keeps its partial bursts. The drain
-       waits only for units already in the schedulers (see case 2 of the second review below).
+       waits only for units already in the schedulers (see case R2 below).
      - ``switch_long_burst`` (switch during a long read burst with RREADY low and during a paused write)
      - passes
    * - 8
@@ -90,7 +89,7 @@ not yet covered.
      - high
      - Per-bank refresh is the reset default and the target is measured in that mode. The all-bank figure is
        reported beside it.
-     - ``perf_latency``: 67 cycles per-bank, 106 cycles all-bank
+     - ``perf_latency``, which measures both modes (figures in the README, Measured results)
      - passes
    * - 11
      - The debt-bound constraint with tRFCpb cannot hold in per-bank mode at high temperature.
@@ -105,7 +104,8 @@ not yet covered.
      - medium
      - The second-hit flag per bank and the counter load values are registered a cycle ahead. Row-hit flags
        update one cycle after ACT and an insert compares against the pending ACT.
-     - ``make synth``: +563.7 ps worst slack of the whole design, +919.7 ps on the ACT row-hit broadcast, before placement
+     - ``make synth``, worst slack of the whole design and of the ACT row-hit broadcast before placement
+       (figures in the README, Measured results)
      - passes
 
 Second review
@@ -200,7 +200,7 @@ recorded here in the same form.
      - high
      - No PRE is picked for the bank activated in the previous cycle.
      - ``timing_boundary`` tables with tRAS 1
-     - see README
+     - passes
    * - D3
      - The internal precharge of an RDA ignored the write recovery of an earlier WR to the bank, and that
        of a WRA the tRTP of an earlier RD.
@@ -214,7 +214,7 @@ recorded here in the same form.
      - medium
      - A register constraint on tRFCpb against P, the pull-in bound and tREFIpb.
      - ``idle_first_trfcpb``, ``timing_boundary``
-     - see README
+     - passes
    * - D5
      - A per-bank claim's REFpb can wait tRRD_S after an ACT that the scheduler sends to another bank just
        before the forced PRE, so the forced-close bound with tRREFD alone is exceeded when tRRD_S is the
