@@ -69,16 +69,16 @@ carry the pseudo-channel as a coverpoint of their own.
        front end or queues alone, by the debt and by a switch request
    * - ``cg_fpu_reset``
      - Reset asserted in every state of the frequency and power unit
-   * - ``cg_sch_queue``, ``cg_sch_batch``, ``cg_sch_issue``
+   * - ``cg_sch_batch``, ``cg_sch_issue``
      - Read and write queues full, each reason a batch switches to writes or to reads, RAW and WAW links,
        a promoted head taking its column command or its PRE
 
-``make coverage`` builds the testbench with line, branch and user coverage, runs every test list with the
-verdicts of ``make test``, merges the data files with ``verilator_coverage`` and reports every bin with its
-hit count in ``build/coverage/cover_points.txt``. It fails when a test fails, when a passing test wrote no
-coverage data, when line or branch coverage of ``rtl/`` is below 90%, or when a bin is neither hit nor listed
-in ``dv/coverage_exclusions.list`` with a reason. An exclusion that names no bin fails as well. A failing
-run ends in ``$fatal`` and writes no data, so the runs of a known issue add nothing to the figures.
+``make test`` runs every test list on the testbench built with line, branch and user coverage and keeps a
+data file per run. ``make coverage`` merges the data files of those runs with ``verilator_coverage`` and
+reports every bin with its hit count in ``build/tests/cover_points.txt``. It fails when a passing test wrote
+no coverage data, when line or branch coverage of ``rtl/`` is below 90%, or when a bin is neither hit nor
+listed in ``dv/coverage_exclusions.list`` with a reason. An exclusion that names no bin fails as well. A
+failing run ends in ``$fatal`` and writes no data, so the runs of a known issue add nothing to the figures.
 
 Exclusions
 ~~~~~~~~~~
@@ -208,13 +208,14 @@ Refresh
      - ``ref_rounding``, ``ref_temp_mid_window``, every test (device model)
      - ``cg_ref_temp``
    * - Debt between minus the pull-in bound and P
-     - ``postpone_p1``, ``regs_pullin_gap``, ``debt_bound`` proofs
+     - ``postpone_p1``, ``regs_pullin_gap``, debt-bound proofs (``make formal``, tasks debt_pb and debt_ab)
      - ``cg_ref_debt``
    * - Opportunistic refresh only when the target is idle, pull-in counted
      - ``refresh_counters_match``, ``regs_counters``
      - ``cg_ref_command``
    * - Claim at max(P − 1, 1) or in continuous mode, REFWAIT, forced close, PRE or PREA then REF
-     - ``ref_rowhit_hold``, ``ref_hot_max_wait``, ``insert_race``, progress proofs
+     - ``ref_rowhit_hold``, ``ref_hot_max_wait``, ``insert_race``, progress proofs (``make formal``, tasks
+       progress_pb and progress_ab)
      - ``cg_ref_command``, ``cg_ref_force``
    * - Continuous mode with hysteresis
      - ``refresh_counters_match``
@@ -331,7 +332,7 @@ Limits
      - Cover points
    * - Read queue (64) and write queue (32) full
      - ``full_queues``, ``write_flood_read``
-     - ``cg_sch_queue``
+     - ``cg_sch_issue.cp_event.read_queue_full``, ``write_queue_full``
    * - Reorder buffer full, so the front end stalls
      - ``full_queues``, ``switch_long_burst``
      - ``cg_fe_limit.cp_limit.rob_full_pc0``, ``rob_full_pc1``
@@ -392,7 +393,7 @@ the case happened are listed here.
      - ``cg_fpu_power`` (entry abandoned, exit by a valid)
    * - 2
      - ``pd_after_access``
-     - ``cg_spacing_exact`` (RL + 2, WL + 2 + tWR)
+     - ``cg_spacing_exact`` (WL + 2 + tWR). The RL + 2 bin is excluded.
    * - 3
      - ``write_b_readback``, ``write_b_readback_minbatch``
      - ``cg_sch_batch`` (linked read), ``cg_sch_issue`` (RAW link)
@@ -434,7 +435,7 @@ the case happened are listed here.
      - ``cg_fpu_reset.cp_state.sr_clock``
    * - R4
      - ``write_starve_turnaround``
-     - ``cg_sch_batch`` (write age cap)
+     - ``cg_sch_batch``
    * - R5
      - ``mode_change_pullin``
      - ``cg_ref_debt`` (pull-in at its bound)
