@@ -23,3 +23,4 @@ describe each unit as built, and the design review records the faults found in t
    microarch/lib
    design_review
    verification_plan
+   model

@@ -206,7 +206,7 @@ in the last column must reproduce it at the top level.
      - tRAS of 1 cycle.
      - A lone read is activated, and in the next cycle its flag is still clear, so the row pick sends a PRE
        for it. The read is activated and precharged forever.
-     - ``timing_boundary`` at tRAS 2 and tRCDRD 2
+     - ``timing_boundary`` with tables at tRAS 1
    * - 5
      - The progress test of a promoted head counts younger hits of the other queue.
      - A read miss at the head is promoted and precharges the bank of a write hit. In the same cycle the
@@ -216,8 +216,8 @@ in the last column must reproduce it at the top level.
        watermark 1, minimum batch 1, read wait under the age cap plus one batch
 
 Case 4 holds for the plan as written, because a hit flag is set one cycle after its ACT and the row pick
-reads the flags. tRAS must therefore be at least 2, which every timing table of the reference device meets
-by a wide margin. The register constraints must state it, since the timing table accepts 1.
+reads the flags. The design therefore picks no PRE for the bank activated in the previous cycle (design
+review, case D2), so a tRAS of 1 is legal. The pipeline model keeps tRAS at 2 and does not model that rule.
 
 Results
 -------
