@@ -53,8 +53,10 @@ The test command is `make ci`. It runs these stages in turn and prints the wall 
 | `make coverage` | line and branch coverage of `rtl/` and every cover-point bin, from the data of the `make test` runs |
 | `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each on a copy of the tree |
 
-`.ci/run` installs what is missing and calls `make ci`. `make test-plain` runs the same lists on the faster
-build without coverage. Outside CI, `make model` runs the Murphi models (Debian package rumur), `make synth`
+`.ci/run` installs the Debian packages of the tools it finds missing (make, g++, Python, Verilator, z3,
+Yosys), stops if slang is missing and calls `make ci`. SymbiYosys, eqy and the `read_slang` plugin of Yosys
+are not installed by it. `make test-plain` runs the same lists on the faster build without coverage.
+Outside CI, `make model` runs the Murphi models (Debian package rumur), `make synth`
 synthesizes and times the whole block, `make pnr` lays out every unit, and two targets check the netlist that
 `make synth` leaves in `build/synth`:
 
@@ -101,7 +103,7 @@ Peak is one 512-bit R beat per cycle.
 | per-bank refresh cost on random reads, against refresh off | at most 3% | 0.6% | `make test` (perf_refresh_cost) |
 | p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 66 cycles | `make test` (perf_latency) |
 | the same with all-bank refresh | reported only | 108 cycles | `make test` (perf_latency) |
-| top-level test runs on fixed seeds, with the tracker unit testbench | all pass | 88 of 88 | `make test` |
+| top-level test runs on fixed seeds, and the tracker unit testbench | all pass | 88 of 88 runs, and the unit testbench's 187 checks | `make test` |
 | refresh engine proofs: debt bound, forced-close progress, claim implies a permitted REF, per mode | proved | all pass, k-induction at depth 8 | `make formal` |
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
@@ -209,8 +211,9 @@ while layout is incomplete.
   to be decided in the constraints.
 - CI takes about 61 minutes against its aim of thirty, on an 8-core machine that was also running a layout.
   The 30 planted faults take 47 minutes of it, because each builds the whole testbench.
-- The design has about 24,100 flops against the architecture's budget of about 17,000, and the two
-  schedulers are two thirds of the cells. The 64-entry collapsing read queues are the main cost.
+- The design has about 24,100 flops against the budget of about 17,000 in the Prato-HBMC architecture
+  (Budgets), and the two schedulers are two thirds of the cells. The 64-entry collapsing read queues are
+  the main cost.
 - The wait bound of the oldest read and write past the age cap (specification, Scheduling) counts one
   batch of the other queue. A batch turns for the other queue's cap or watermark once it reaches MIN_BATCH,
   even if its own promoted head has not issued, so more row hits of the other queue to the head's bank than
