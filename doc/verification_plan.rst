@@ -10,8 +10,8 @@ the nanosecond figures. Bound checkers in ``dv/checkers`` carry the concurrent a
 tracker has a unit testbench of its own, and the refresh engine's debt bound and forced-close progress are
 proved in SymbiYosys.
 
-A test is one task of the testbench, selected by name, and runs on the seeds of its line in a test list
-(``dv/tests.list`` and ``dv/tests_*.list``). The directed tests of the cover points below that no other test
+A test is one task of the testbench, selected by name, and runs once for each of its lines in a test list
+(``dv/tests.list`` and ``dv/tests_*.list``), with that line's seed. The directed tests of the cover points below that no other test
 reached are in ``dv/tests_cover.list``.
 
 Cover points
