@@ -1,7 +1,7 @@
 Verification plan
 =================
 
-The block is verified at the top level in a class-based SystemVerilog testbench run in Verilator. An AXI
+The block is tested at the top level in a class-based SystemVerilog testbench run in Verilator. An AXI
 master and an APB driver apply directed and constrained-random traffic. The scoreboard compares every R beat
 and B response with a transaction-level reference memory written from the interface specification. Two
 device models, one per pseudo-channel, check every PHY command against the bank state and the active timing
