@@ -54,7 +54,7 @@ The test command is `make ci`. It runs these stages in turn and prints the wall 
 | `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each on a copy of the tree |
 
 `.ci/run` installs the Debian packages of the tools it finds missing (make, g++, Python, Verilator, z3,
-Yosys), stops if slang is missing and calls `make ci`. SymbiYosys, eqy and the `read_slang` plugin of Yosys
+Yosys, coreutils), stops if slang is missing and calls `make ci`. SymbiYosys, eqy and the `read_slang` plugin of Yosys
 are not installed by it. `make test-plain` runs the same lists on the faster build without coverage.
 Outside CI, `make model` runs the Murphi models (Debian package rumur), `make synth`
 synthesizes and times the whole block, `make pnr` lays out every unit, and two targets check the netlist that
