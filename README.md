@@ -109,7 +109,7 @@ Peak is one 512-bit R beat per cycle.
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
 | scheduler queue proofs at DEPTH 4: age order, nothing lost or duplicated, a linked entry after its write | proved | all pass, k-induction at depth 2 | `make formal` |
 | line and branch coverage of `rtl/`, over Verilator's coverage points (1,064 line and 379 branch points) | 90% each | 99.4% line, 98.7% branch | `make coverage` |
-| cover points of the verification plan (`doc/verification_plan.rst`), as covergroup bins | every bin hit or excluded with a reason | 268 of 278 hit, 10 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
+| cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 268 of 278 hit, 10 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement | not negative | +461.8 ps | `make synth` |
 | cells and flops of the whole design | | 239,683 and 24,117 | `make synth` |
