@@ -53,8 +53,10 @@ The test command is `make ci`. It runs these stages in turn and prints the wall 
 | `make coverage` | line and branch coverage of `rtl/` and every cover-point bin, from the data of the `make test` runs |
 | `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each on a copy of the tree |
 
-`.ci/run` installs what is missing and calls `make ci`. `make test-plain` runs the same lists on the faster
-build without coverage. Outside CI, `make model` runs the Murphi models (Debian package rumur), `make synth`
+`.ci/run` installs the Debian packages of the tools it finds missing (make, g++, Python, Verilator, z3,
+Yosys, coreutils), stops if slang is missing and calls `make ci`. SymbiYosys, eqy and the `read_slang` plugin of Yosys
+are not installed by it. `make test-plain` runs the same lists on the faster build without coverage.
+Outside CI, `make model` runs the Murphi models (Debian package rumur), `make synth`
 synthesizes and times the whole block, `make pnr` lays out every unit, and two targets check the netlist that
 `make synth` leaves in `build/synth`:
 
@@ -101,13 +103,13 @@ Peak is one 512-bit R beat per cycle.
 | per-bank refresh cost on random reads, against refresh off | at most 3% | 0.6% | `make test` (perf_refresh_cost) |
 | p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 66 cycles | `make test` (perf_latency) |
 | the same with all-bank refresh | reported only | 108 cycles | `make test` (perf_latency) |
-| top-level test runs on fixed seeds, with the tracker unit testbench | all pass | 88 of 88 | `make test` |
+| top-level test runs on fixed seeds, and the tracker unit testbench | all pass | 88 of 88 runs, and the unit testbench's 187 checks | `make test` |
 | refresh engine proofs: debt bound, forced-close progress, claim implies a permitted REF, per mode | proved | all pass, k-induction at depth 8 | `make formal` |
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
 | scheduler queue proofs at DEPTH 4: age order, nothing lost or duplicated, a linked entry after its write | proved | all pass, k-induction at depth 2 | `make formal` |
 | line and branch coverage of `rtl/`, over Verilator's coverage points (1,064 line and 379 branch points) | 90% each | 99.4% line, 98.7% branch | `make coverage` |
-| cover points of the verification plan (`doc/verification_plan.rst`), as covergroup bins | every bin hit or excluded with a reason | 268 of 278 hit, 10 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
+| cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 268 of 278 hit, 10 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement | not negative | +461.8 ps | `make synth` |
 | cells and flops of the whole design | | 239,683 and 24,117 | `make synth` |
@@ -209,8 +211,9 @@ while layout is incomplete.
   to be decided in the constraints.
 - CI takes about 61 minutes against its aim of thirty, on an 8-core machine that was also running a layout.
   The 30 planted faults take 47 minutes of it, because each builds the whole testbench.
-- The design has about 24,100 flops against the architecture's budget of about 17,000, and the two
-  schedulers are two thirds of the cells. The 64-entry collapsing read queues are the main cost.
+- The design has about 24,100 flops against the budget of about 17,000 in the Prato-HBMC architecture
+  (Budgets), and the two schedulers are two thirds of the cells. The 64-entry collapsing read queues are
+  the main cost.
 - The wait bound of the oldest read and write past the age cap (specification, Scheduling) counts one
   batch of the other queue. A batch turns for the other queue's cap or watermark once it reaches MIN_BATCH,
   even if its own promoted head has not issued, so more row hits of the other queue to the head's bank than
