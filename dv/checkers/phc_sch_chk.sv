@@ -470,11 +470,11 @@ endmodule
 
 bind phc_sch phc_sch_chk u_phc_sch_chk (
     .*,
-    .phc_chk_wq_valid_vec(u_wq.phc_sch_q_valid_q),
-    .phc_chk_wq_bank_vec (u_wq.phc_sch_q_bank_q),
-    .phc_chk_wq_row_vec  (u_wq.phc_sch_q_row_q),
-    .phc_chk_wq_col_vec  (u_wq.phc_sch_q_col_q),
-    .phc_chk_wq_slot_vec (u_wq.phc_sch_q_slot_q),
-    .phc_chk_rq_head_slot(u_rq.phc_sch_q_slot_q[PHC_RSLOT_W-1:0]),
-    .phc_chk_wq_head_slot(u_wq.phc_sch_q_slot_q[PHC_WSLOT_W-1:0])
+    .phc_chk_wq_valid_vec(u_wq.u_queue.phc_sch_q_valid_q),
+    .phc_chk_wq_bank_vec (u_wq.u_queue.phc_sch_q_bank_q),
+    .phc_chk_wq_row_vec  (u_wq.u_queue.phc_sch_q_row_q),
+    .phc_chk_wq_col_vec  (u_wq.u_queue.phc_sch_q_col_q),
+    .phc_chk_wq_slot_vec (u_wq.u_queue.phc_sch_q_slot_q),
+    .phc_chk_rq_head_slot(u_rq.u_queue.phc_sch_q_slot_q[PHC_RSLOT_W-1:0]),
+    .phc_chk_wq_head_slot(u_wq.u_queue.phc_sch_q_slot_q[PHC_WSLOT_W-1:0])
 );

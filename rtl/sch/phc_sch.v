@@ -409,12 +409,7 @@ module phc_sch (
       (phc_sch_upd_bank ? (BANK_ONE << phc_sch_phy_row_bank_q) : {PHC_NUM_BANK{1'b0}}) |
       (phc_sch_upd_ap ? (BANK_ONE << phc_sch_phy_col_bank_q) : {PHC_NUM_BANK{1'b0}});
 
-  phc_sch_queue #(
-      .DEPTH (PHC_RQ_DEPTH),
-      .SLOT_W(PHC_RSLOT_W),
-      .CNT_W (RQ_CNT_W),
-      .TS_W  (TS_W)
-  ) u_rq (
+  phc_sch_rq u_rq (
       .clk(clk),
       .rst_n(rst_n),
       .phc_sch_q_ins_valid(phc_fe_rq_valid),
@@ -482,12 +477,7 @@ module phc_sch (
       .phc_sch_q_count_d(phc_sch_rq_count_d)
   );
 
-  phc_sch_queue #(
-      .DEPTH (PHC_WQ_DEPTH),
-      .SLOT_W(PHC_WSLOT_W),
-      .CNT_W (WQ_CNT_W),
-      .TS_W  (TS_W)
-  ) u_wq (
+  phc_sch_wq u_wq (
       .clk(clk),
       .rst_n(rst_n),
       .phc_sch_q_ins_valid(phc_fe_wq_valid),
