@@ -60,6 +60,6 @@ set pick [get_pins -quiet -hierarchical {g_pc?0?.u_sch/*}]
 set btt_d [get_pins -quiet -hierarchical {g_pc?0?.u_btt/*/D}]
 phc_named $named "pick to tracker counter load" $pick $btt_d
 set act [get_pins -quiet -hierarchical {g_pc?0?.u_sch/phc_sch_phy_row_*_q*/QN g_pc?0?.u_sch/phc_sch_phy_row_*_q*/Q}]
-set flags [get_pins -quiet -hierarchical {g_pc?0?.u_sch/u_rq/phc_sch_q_flag_q*/D}]
+set flags [get_pins -quiet -hierarchical {g_pc?0?.u_sch/u_rq/u_queue/phc_sch_q_flag_q*/D}]
 phc_named $named "ACT row-hit broadcast" $act $flags
 close $named
