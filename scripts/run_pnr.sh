@@ -6,9 +6,6 @@ shift
 root=$(pwd)
 mkdir -p "$out"
 files=$(scripts/flatten_f.sh syn/asap7/asap7.f | sed "s|^|$root/|")
-case " $* " in
-  *" phc_sch"*) python3 scripts/sch_split.py "$root" "$out/split" || exit 1 ;;
-esac
 export PHC_ROOT=$root
 export PHC_QUEUE_DIR=$out
 export TMPDIR=/tmp
@@ -20,13 +17,11 @@ for unit in "$@"; do
   rm -rf "$work"
   mkdir -p "$work"
   target=finish
+  unit_files=$files
   case $unit in
-    phc_sch_rq | phc_sch_wq)
-      unit_files="$files $out/split/$unit.v"
-      target="finish generate_abstract"
-      ;;
-    phc_sch) unit_files="$(grep -v '/rtl/sch/phc_sch.v$' <<< "$files") $out/split/phc_sch.v" ;;
-    *) unit_files=$files ;;
+    phc_sch_rq | phc_sch_wq) target="finish generate_abstract" ;;
+    # the queues are cells of the abstracts that their own runs left in $out
+    phc_sch) unit_files=$(grep -Ev '/rtl/sch/phc_sch_(rq|wq|queue)\.v$' <<< "$files") ;;
   esac
   start=$(date +%s)
   echo "$(date '+%F %T') $unit started" >> "$out/runs.log"
