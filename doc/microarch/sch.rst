@@ -6,6 +6,10 @@ queue (``phc_sch_queue``), picks at most one column command and one row command 
 row command with refresh and the frequency and power unit, registers both commands onto the PHY buses and
 sequences the write data.
 
+Both queues are instances of ``phc_sch_queue``, each inside a wrapper that fixes its size (``phc_sch_rq``
+as ``u_rq``, ``phc_sch_wq`` as ``u_wq``, with the queue as ``u_queue``). The wrappers hold no logic. They
+give each queue a module of its own, so that layout can place it as a hard macro.
+
 Queues
 ------
 

@@ -149,11 +149,13 @@ when each run started and ended. Layout is not part of `make ci`. A unit that th
 pseudo-channel (scheduler, tracker, refresh engine) is laid out as one instance.
 
 The scheduler is too large to route in one run on the build machine, so each of its two queues (`u_rq` with
-64 entries, `u_wq` with 32) is laid out as a block of its own (`phc_sch_rq`, `phc_sch_wq`) and placed as a
-hard macro, from its abstract, in the scheduler's run. `scripts/sch_split.py` writes a wrapper for each queue
-instance with the parameters that `phc_sch` passes, and a copy of `phc_sch` that instantiates the wrappers.
-The queue blocks route on M2 to M5 only, because the scheduler's power grid and routing use M6 and up. The
-scheduler's run needs both queue runs in the same folder, which `make pnr` runs first.
+64 entries, `u_wq` with 32) is laid out as a block of its own and placed as a hard macro, from its abstract,
+in the scheduler's run. The queue instances are the wrappers `phc_sch_rq` and `phc_sch_wq` in
+`rtl/sch`, which fix the sizes of `phc_sch_queue`, so a queue run takes the normal file list with its wrapper
+as top module. The scheduler's run leaves the two wrappers and `phc_sch_queue.v` out of its file list, and
+synthesis takes the queues as cells of the liberty files of their abstracts. The queue blocks route on M2 to
+M5 only, because the scheduler's power grid and routing use M6 and up. The scheduler's run needs both queue
+runs in the same folder, which `make pnr` runs first.
 
 Setup slack is taken at the slow corner (WC) and hold slack at the fast corner (BC), after detailed routing
 with extracted parasitics. Cells are the placed standard cells without fill (tap cells, buffers and hold
