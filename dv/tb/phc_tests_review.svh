@@ -1,0 +1,66 @@
+  // reset cuts a switch while the clock generator still holds its acknowledge
+
+  localparam int RV_WAIT_LIMIT = 20000;
+
+  // Each cycle from the release of the internal reset until the stale acknowledge falls, a high
+  // request counts as a request raised against it.
+  task automatic rv_watch_stale_ack(output int raised, output int changes_before);
+    changes_before = int'(u_clkgen.changes);
+    raised = 0;
+    wait (!rst_n);
+    wait (rst_n);
+    repeat (2) @(posedge clk);
+    while (clk_ack === 1'b1) begin
+      @(posedge clk);
+      if (clk_req === 1'b1) raised++;
+    end
+  endtask
+
+  task automatic rv_reset_at_ack(int target);
+    int waited = 0;
+    int raised;
+    int changes_before;
+
+    // the acknowledge stays high for 150 to 300 cycles after the request falls
+    u_clkgen.set_delay(150, 300);
+    traffic.random_windows(3, 32'h1_0000);
+    backpressure(20, 80);
+    start_generator(10, 1);
+    repeat (1000) @(posedge clk);
+    stop_generator();
+    wait_idle();
+
+    apb_write(PHC_R_CTRL, 32'h100 | 32'(target));
+    while (clk_ack !== 1'b1 && waited < RV_WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(clk_ack === 1'b1 && clk_ack_point == 2'(target), $sformatf(
+          "no acknowledge for point %0d during the switch", target));
+
+    fork
+      reset_pulse();
+      rv_watch_stale_ack(raised, changes_before);
+    join
+    check(raised == 0, $sformatf(
+          "clk_req high for %0d cycles after reset while the stale clk_ack of point %0d was high",
+          raised, target));
+    wait_init();
+    check(int'(u_clkgen.changes) > changes_before, $sformatf(
+          "initialization completed on the stale acknowledge of point %0d (no new clock change)",
+          target));
+
+    u_clkgen.set_delay(10, 60);
+    backpressure(20, 80);
+    run_bursts(200, 10, 1);
+    wait_idle();
+  endtask
+
+  task automatic review_tests(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "review_reset_at_ack0": rv_reset_at_ack(0);
+      "review_reset_at_ack2": rv_reset_at_ack(2);
+      default: found = 1'b0;
+    endcase
+  endtask
