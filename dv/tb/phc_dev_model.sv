@@ -287,8 +287,8 @@ module phc_dev_model #(
     longint allowance_ps;
     tick_ps = refresh_interval_ps(refresh_mode == REF_PER_BANK, 1'b0);
     if (refresh_mode == REF_PER_BANK)
-      allowance_ps = longint'(postpone + pull_in + 32) * REFI_PS / 16;
-    else allowance_ps = longint'(postpone + pull_in + 1) * REFI_PS;
+      allowance_ps = (longint'(postpone) + longint'(pull_in) + 32) * REFI_PS / 16;
+    else allowance_ps = (longint'(postpone) + longint'(pull_in) + 1) * REFI_PS;
     return allowance_ps + (hot_seen[b] ? 2 : 1) * forced_close_max_ps +
         longint'(hot_rises[b]) * (tick_ps / 2 + HOT_SYNC_PS);
   endfunction
