@@ -270,8 +270,8 @@ module phc_dev_model #(
   //   demand <= allowance + hot_factor * forced_close + rises * (tick / 2 + 40 ns)
   // The debt runs from minus the pull-in bound to P, so a refresh pulled in early can be followed
   // by P postponed ones. The allowance is (P + pull-in + 1) * 3,900 ns in all-bank mode. In
-  // per-bank mode a bank can be first in one round of 16 and last in the next, so the allowance is
-  // (P + pull-in + 32) * 3,900 / 16 ns.
+  // per-bank mode a bank can be first in one round of 16 and last in the next, 31 REFpb later, so
+  // the allowance is (P + pull-in + 31) * 3,900 / 16 ns.
   // demand is the time since the bank's last REFab or REFpb (or since device reset release or
   // SRX), each clock period counted twice while temp_hot is high, so a bank that was cool for
   // half its allowance may stay hot for a quarter of it. hot_factor is 2 if temp_hot was high
@@ -287,7 +287,7 @@ module phc_dev_model #(
     longint allowance_ps;
     tick_ps = refresh_interval_ps(refresh_mode == REF_PER_BANK, 1'b0);
     if (refresh_mode == REF_PER_BANK)
-      allowance_ps = (longint'(postpone) + longint'(pull_in) + 32) * REFI_PS / 16;
+      allowance_ps = (longint'(postpone) + longint'(pull_in) + 31) * REFI_PS / 16;
     else allowance_ps = (longint'(postpone) + longint'(pull_in) + 1) * REFI_PS;
     return allowance_ps + (hot_seen[b] ? 2 : 1) * forced_close_max_ps +
         longint'(hot_rises[b]) * (tick_ps / 2 + HOT_SYNC_PS);
