@@ -26,6 +26,7 @@ module phc_dev_model #(
   import phc_dev_pkg::*;
 
   `include "phc_defs.vh"
+  `include "phc_regmap.vh"
 
   // Cycles are counted in clock edges. A command is stamped with the edge that samples it,
   // so its write beat 0 is sampled WL edges later and its read beat 0 is driven RL-1 edges
@@ -48,11 +49,11 @@ module phc_dev_model #(
   // table and refresh configuration in force
   phc_timing_t tbl = RESET_TABLE_P0;
   phc_timing_t sre_tbl = RESET_TABLE_P0;
-  int postpone = 8;
+  int postpone = int'(PHC_CFG_RST_REF_POST);
   int refresh_mode = REF_PER_BANK;
-  int postpone_next = 8;
-  int pull_in = 8;
-  int pull_in_next = 8;
+  int postpone_next = int'(PHC_CFG_RST_REF_POST);
+  int pull_in = int'(PHC_CFG_RST_REF_PULL);
+  int pull_in_next = int'(PHC_CFG_RST_REF_PULL);
   int refresh_mode_next = REF_PER_BANK;
 
   // device state
@@ -259,7 +260,8 @@ module phc_dev_model #(
   endfunction
 
   // refresh configuration, taken at the next configuration load like the design's
-  task automatic set_refresh_cfg(input int postpone_bound, input int mode, input int pull_in = 8);
+  task automatic set_refresh_cfg(input int postpone_bound, input int mode,
+                                 input int pull_in = int'(PHC_CFG_RST_REF_PULL));
     postpone_next = postpone_bound;
     refresh_mode_next = mode;
     pull_in_next = pull_in;
@@ -778,8 +780,8 @@ module phc_dev_model #(
         in_reset = 1'b1;
         clear_device();
         table_store_reset();
-        postpone_next = 8;
-        pull_in_next = 8;
+        postpone_next = int'(PHC_CFG_RST_REF_POST);
+        pull_in_next = int'(PHC_CFG_RST_REF_PULL);
         refresh_mode_next = REF_PER_BANK;
       end
       if (row_valid === 1'b1)

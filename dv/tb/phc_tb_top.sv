@@ -322,10 +322,13 @@ module phc_tb_top;
     phc_dev_pkg::table_store_write(table_point, index, value);
   endtask
 
+  // pull-in bound last written to REF_CTRL, back to its reset value with every reset
+  int dev_pull_in = int'(PHC_CFG_RST_REF_PULL);
+
   // the device models take this at the next configuration load
   task automatic dev_refresh_cfg(int mode, int postpone);
-    u_dev0.set_refresh_cfg(postpone, mode);
-    u_dev1.set_refresh_cfg(postpone, mode);
+    u_dev0.set_refresh_cfg(postpone, mode, dev_pull_in);
+    u_dev1.set_refresh_cfg(postpone, mode, dev_pull_in);
   endtask
 
   // configuration load
@@ -377,6 +380,7 @@ module phc_tb_top;
     apb_write(PHC_R_REF_CTRL,
               32'(mode) | 32'(order) << 4 | 32'(postpone) << 8 | 32'(pull_in) << 12 |
               32'(cont_enable) << 16);
+    dev_pull_in = pull_in;
     apb_write(PHC_R_REF_CONT, 32'(cont_on & 5'h1f) | 32'(cont_off & 5'h1f) << 8);
   endtask
 
@@ -777,6 +781,7 @@ module phc_tb_top;
     sb.mem.pattern_valid = 1'b1;
     phc_dev_pkg::table_store_reset();
     reset_guard = 1'b1;
+    dev_pull_in = int'(PHC_CFG_RST_REF_PULL);
     dev_refresh_cfg(phc_dev_pkg::REF_PER_BANK, int'(PHC_CFG_RST_REF_POST));
     repeat ($urandom_range(40, 3)) @(posedge clk);
     #($urandom_range(2900, 100));

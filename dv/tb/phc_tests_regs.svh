@@ -924,6 +924,7 @@
     sb.mem.pattern_valid = 1'b1;
     phc_dev_pkg::table_store_reset();
     reset_guard = 1'b1;
+    dev_pull_in = int'(PHC_CFG_RST_REF_PULL);
     dev_refresh_cfg(phc_dev_pkg::REF_PER_BANK, int'(PHC_CFG_RST_REF_POST));
   endtask
 
