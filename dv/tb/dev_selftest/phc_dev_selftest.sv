@@ -4,6 +4,7 @@ module phc_dev_selftest;
   import phc_dev_pkg::*;
 
   `include "phc_defs.vh"
+  `include "phc_regmap.vh"
 
   logic clk;
   logic clk_req = 1'b0;
@@ -94,12 +95,17 @@ module phc_dev_selftest;
       refwait: 16
   };
 
+  // reset table of point 1, loaded at SRX after the switch
+  localparam int POINT1_TXS = int'(PHC_TBL_RST_P1[16*PHC_TF_XS+:16]);
+  localparam int POINT1_TRCDRD = int'(PHC_TBL_RST_P1[16*PHC_TF_RCDRD+:16]);
+
   typedef struct {
     logic [255:0] data;
     logic [31:0]  strobe;
   } beat_t;
 
   int test_postpone = 8;
+  int test_pull_in = int'(PHC_CFG_RST_REF_PULL);
   int test_mode = REF_OFF;
   int edge_count = 0;
   int base = 0;
@@ -164,7 +170,7 @@ module phc_dev_selftest;
     dev_reset_n = 1'b0;
     repeat (3) @(negedge clk);
     table_store_set(0, TEST_TABLE);
-    u_dev.set_refresh_cfg(test_postpone, test_mode);
+    u_dev.set_refresh_cfg(test_postpone, test_mode, test_pull_in);
     write_plan.delete();
     read_seen.delete();
     write_shift = 0;
@@ -789,7 +795,10 @@ module phc_dev_selftest;
     expect_rule("write and read back", "");
   endtask
 
-  // refresh requirement, P = 1: limit 7,800 ns plus the forced close
+  // refresh requirement, P = 1 and pull-in 2
+  // The debt runs from -2 to 1, so a bank waits at most 1 + 2 + 31 per-bank intervals (8,287.5 ns),
+  // being first in one round of 16 and last in the next, or 1 + 2 + 1 all-bank intervals (15,600 ns).
+  // The model adds its forced close, 48 cycles per-bank and 78 all-bank.
   // Every bank but the chosen one is refreshed in turn each spacing cycles, and the chosen
   // bank at the listed offsets, which sit at least tRREFD away from the others' slots.
   task automatic refresh_run(int length, int spacing, int chosen, int times[$]);
@@ -810,6 +819,7 @@ module phc_dev_selftest;
 
   task automatic refresh_cases();
     test_postpone = 1;
+    test_pull_in = 2;
     test_mode = REF_PER_BANK;
     device_reset();
     refresh_run(5120, 80, -1, {-1});
@@ -820,12 +830,12 @@ module phc_dev_selftest;
     expect_rule("bank 5 never refreshed", "refresh requirement");
 
     device_reset();
-    refresh_run(2700, 80, 5, {40, 2680});
-    expect_rule("bank 5 refreshed after 7,920 ns", "");
+    refresh_run(2860, 80, 5, {40, 2840});
+    expect_rule("bank 5 refreshed after 8,400 ns", "");
 
     device_reset();
-    refresh_run(2760, 80, 5, {40, 2740});
-    expect_rule("bank 5 refreshed after 8,100 ns", "refresh requirement");
+    refresh_run(2920, 80, 5, {40, 2900});
+    expect_rule("bank 5 refreshed after 8,580 ns", "refresh requirement");
 
     device_reset();
     temp_hot = 1'b1;
@@ -833,18 +843,18 @@ module phc_dev_selftest;
     expect_rule("hot, per-bank refresh every 1,920 ns", "");
 
     device_reset();
-    refresh_run(1400, 80, 5, {40, 1340});
-    expect_rule("hot, bank 5 refreshed after 3,900 ns", "");
+    refresh_run(1480, 80, 5, {40, 1460});
+    expect_rule("hot, bank 5 refreshed after 4,260 ns", "");
 
     device_reset();
     refresh_run(1500, 80, 5, {40, 1490});
     expect_rule("hot, bank 5 refreshed after 4,350 ns", "refresh requirement");
 
-    // a rise after 4,380 ns cool leaves 1,710 ns plus the allowances
+    // a rise after 4,380 ns cool leaves 1,953.75 ns plus half the allowances
     device_reset();
     temp_hot = 1'b0;
     fork
-      refresh_run(2100, 80, 5, {40, 2040});
+      refresh_run(2230, 80, 5, {40, 2210});
       begin
         at(1500);
         temp_hot = 1'b1;
@@ -855,7 +865,7 @@ module phc_dev_selftest;
     device_reset();
     temp_hot = 1'b0;
     fork
-      refresh_run(2300, 80, 5, {40, 2240});
+      refresh_run(2270, 80, 5, {40, 2250});
       begin
         at(1500);
         temp_hot = 1'b1;
@@ -864,21 +874,21 @@ module phc_dev_selftest;
     expect_rule("rise mid-window, past the weighted limit", "refresh requirement");
     temp_hot  = 1'b0;
 
-    // all-bank: limit 7,800 ns plus 78 cycles
+    // all-bank
     test_mode = REF_ALL_BANK;
     device_reset();
     at(0);
     row(PHC_ROW_REFAB);
-    at(2670);
+    at(5270);
     row(PHC_ROW_REFAB);
-    expect_rule("REFab after 8,010 ns", "");
+    expect_rule("REFab after 15,810 ns", "");
 
     device_reset();
     at(0);
     row(PHC_ROW_REFAB);
-    at(2690);
+    at(5290);
     row(PHC_ROW_REFAB);
-    expect_rule("REFab after 8,070 ns", "refresh requirement");
+    expect_rule("REFab after 15,870 ns", "refresh requirement");
 
     // self-refresh stops the count and SRX restarts it
     device_reset();
@@ -893,6 +903,7 @@ module phc_dev_selftest;
     expect_rule("self-refresh inside the window", "");
 
     test_postpone = 8;
+    test_pull_in = int'(PHC_CFG_RST_REF_PULL);
     test_mode = REF_OFF;
     device_reset();
   endtask
@@ -937,15 +948,15 @@ module phc_dev_selftest;
     base = edge_count + 2;
     at(0);
     row(PHC_ROW_SRX);
-    at(54);
+    at(POINT1_TXS);
     row(PHC_ROW_ACT, 0);
-    at(57);
+    at(POINT1_TXS + POINT1_TRCDRD);
     col(PHC_COL_RD, 0);
     expect_rule("point 1 table loaded at SRX", "");
 
     at(0);
     row(PHC_ROW_ACT, 4);
-    at(2);
+    at(POINT1_TRCDRD - 1);
     col(PHC_COL_RD, 4);
     expect_rule("point 1 tRCDRD one early", "tRCDRD");
 
