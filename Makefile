@@ -15,7 +15,7 @@ SYN_F := syn/asap7/asap7.f
 MACRO_SIM := syn/asap7/sim/fakeregfile_64x64.v
 TB_F := -f dv/tb/dev.f -f dv/tb/tb.f -f dv/tb/regs_dpi.f -f dv/checkers/checkers.f
 
-.PHONY: all ci lint test test-plain unit unit-btt elab model formal coverage mutants synth pnr pnr-report gate-sim gate-x clean tb
+.PHONY: all ci lint test test-plain unit unit-btt selftest elab model formal coverage mutants synth pnr pnr-report gate-sim gate-x clean tb
 
 all: lint elab test
 
@@ -57,14 +57,14 @@ $(COV_BIN): $(TB_DEPS)
 	$(call tb_build,$(BUILD)/cov/obj,--coverage-line --coverage-user)
 
 # every test list on the coverage build, so that make coverage reads the data of these runs
-test: $(COV_BIN) unit
+test: $(COV_BIN) unit selftest
 	rm -rf $(TESTS)
 	mkdir -p $(TESTS)/cov
 	cat dv/tests.list dv/tests_*.list > $(BUILD)/all_tests.list
 	scripts/run_tests.sh $(COV_BIN) $(BUILD)/all_tests.list dv/known_issues.list $(TESTS) $(JOBS) $(TESTS)/cov
 
 # the same lists on the plain build, faster where coverage is not wanted
-test-plain: $(TB_BIN) unit
+test-plain: $(TB_BIN) unit selftest
 	cat dv/tests.list dv/tests_*.list > $(BUILD)/all_tests.list
 	scripts/run_tests.sh $(TB_BIN) $(BUILD)/all_tests.list dv/known_issues.list $(BUILD)/tests-plain $(JOBS)
 
@@ -78,6 +78,18 @@ unit-btt:
 	  dv/unit/btt/phc_btt_tb.sv > $(BUILD)/btt_build.log 2>&1 || (tail -30 $(BUILD)/btt_build.log; exit 1)
 	$(BUILD)/btt/obj/phc_btt_tb | tee $(BUILD)/btt_unit.log | tail -3
 	@grep -qE '^[1-9][0-9]* passed, 0 failed' $(BUILD)/btt_unit.log
+
+# device model and clock generator against their own rules, every warning fatal
+selftest:
+	mkdir -p $(BUILD)/selftest
+	$(VERILATOR) --binary --timing -Irtl/include --top-module phc_dev_selftest \
+	  -Mdir $(BUILD)/selftest/obj -o phc_dev_selftest -j $(JOBS) -f dv/tb/dev.f \
+	  dv/tb/dev_selftest/phc_dev_selftest.sv > $(BUILD)/selftest/build.log 2>&1 \
+	  || (tail -30 $(BUILD)/selftest/build.log; exit 1)
+	$(BUILD)/selftest/obj/phc_dev_selftest > $(BUILD)/selftest/run.log 2>&1 \
+	  || (grep 'SELFTEST FAIL' $(BUILD)/selftest/run.log; tail -3 $(BUILD)/selftest/run.log; exit 1)
+	@! grep 'SELFTEST FAIL' $(BUILD)/selftest/run.log
+	@grep -E '^dev selftest: [1-9][0-9]* checks, 0 failures' $(BUILD)/selftest/run.log
 
 elab:
 	mkdir -p $(BUILD)

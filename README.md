@@ -48,7 +48,7 @@ The test command is `make ci`. It runs these stages in turn and prints the wall 
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation and the synthesis build |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | the tracker unit testbench, then every top-level test list on the coverage build of the testbench, with every bound checker; known issues (`dv/known_issues.list`) are reported and do not fail the stage |
+| `make test` | the tracker unit testbench and the device-model self-test, then every top-level test list on the coverage build of the testbench, with every bound checker; known issues (`dv/known_issues.list`) are reported and do not fail the stage |
 | `make formal` | every SymbiYosys task under `formal/` |
 | `make coverage` | line and branch coverage of `rtl/` and every cover-point bin, from the data of the `make test` runs |
 | `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each on a copy of the tree |
