@@ -26,6 +26,7 @@ module phc_dev_model #(
   import phc_dev_pkg::*;
 
   `include "phc_defs.vh"
+  `include "phc_regmap.vh"
 
   // Cycles are counted in clock edges. A command is stamped with the edge that samples it,
   // so its write beat 0 is sampled WL edges later and its read beat 0 is driven RL-1 edges
@@ -48,11 +49,11 @@ module phc_dev_model #(
   // table and refresh configuration in force
   phc_timing_t tbl = RESET_TABLE_P0;
   phc_timing_t sre_tbl = RESET_TABLE_P0;
-  int postpone = 8;
+  int postpone = int'(PHC_CFG_RST_REF_POST);
   int refresh_mode = REF_PER_BANK;
-  int postpone_next = 8;
-  int pull_in = 8;
-  int pull_in_next = 8;
+  int postpone_next = int'(PHC_CFG_RST_REF_POST);
+  int pull_in = int'(PHC_CFG_RST_REF_PULL);
+  int pull_in_next = int'(PHC_CFG_RST_REF_PULL);
   int refresh_mode_next = REF_PER_BANK;
 
   // device state
@@ -259,7 +260,8 @@ module phc_dev_model #(
   endfunction
 
   // refresh configuration, taken at the next configuration load like the design's
-  task automatic set_refresh_cfg(input int postpone_bound, input int mode, input int pull_in = 8);
+  task automatic set_refresh_cfg(input int postpone_bound, input int mode,
+                                 input int pull_in = int'(PHC_CFG_RST_REF_PULL));
     postpone_next = postpone_bound;
     refresh_mode_next = mode;
     pull_in_next = pull_in;
@@ -270,8 +272,8 @@ module phc_dev_model #(
   //   demand <= allowance + hot_factor * forced_close + rises * (tick / 2 + 40 ns)
   // The debt runs from minus the pull-in bound to P, so a refresh pulled in early can be followed
   // by P postponed ones. The allowance is (P + pull-in + 1) * 3,900 ns in all-bank mode. In
-  // per-bank mode a bank can be first in one round of 16 and last in the next, so the allowance is
-  // (P + pull-in + 32) * 3,900 / 16 ns.
+  // per-bank mode a bank can be first in one round of 16 and last in the next, 31 REFpb later, so
+  // the allowance is (P + pull-in + 31) * 3,900 / 16 ns.
   // demand is the time since the bank's last REFab or REFpb (or since device reset release or
   // SRX), each clock period counted twice while temp_hot is high, so a bank that was cool for
   // half its allowance may stay hot for a quarter of it. hot_factor is 2 if temp_hot was high
@@ -287,8 +289,8 @@ module phc_dev_model #(
     longint allowance_ps;
     tick_ps = refresh_interval_ps(refresh_mode == REF_PER_BANK, 1'b0);
     if (refresh_mode == REF_PER_BANK)
-      allowance_ps = longint'(postpone + pull_in + 32) * REFI_PS / 16;
-    else allowance_ps = longint'(postpone + pull_in + 1) * REFI_PS;
+      allowance_ps = (longint'(postpone) + longint'(pull_in) + 31) * REFI_PS / 16;
+    else allowance_ps = (longint'(postpone) + longint'(pull_in) + 1) * REFI_PS;
     return allowance_ps + (hot_seen[b] ? 2 : 1) * forced_close_max_ps +
         longint'(hot_rises[b]) * (tick_ps / 2 + HOT_SYNC_PS);
   endfunction
@@ -778,8 +780,8 @@ module phc_dev_model #(
         in_reset = 1'b1;
         clear_device();
         table_store_reset();
-        postpone_next = 8;
-        pull_in_next = 8;
+        postpone_next = int'(PHC_CFG_RST_REF_POST);
+        pull_in_next = int'(PHC_CFG_RST_REF_PULL);
         refresh_mode_next = REF_PER_BANK;
       end
       if (row_valid === 1'b1)
