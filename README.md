@@ -213,11 +213,15 @@ while layout is incomplete.
   schedulers are two thirds of the cells. The 64-entry collapsing read queues are the main cost.
 - The wait bound of the oldest read and write past the age cap (specification, Scheduling) counts one
   batch of the other queue. A batch turns for the other queue's cap or watermark once it reaches MIN_BATCH,
-  even if its own promoted head has not issued, so more row hits of the other queue to the head's bank than
-  MIN_BATCH, or younger entries in other banks that use up the minimum first, can make the wait longer. With
-  MIN_BATCH below 2 the specification gives no bound, and adversarial traffic could starve a promoted head.
-  This was found by reasoning. A directed test of it did not reproduce a long wait (304 cycles) and is not
-  in the lists.
+  even if its own promoted head has not issued. The tests of `dv/tests_starve.list` show this at the ports.
+  Younger units of the head's own queue in other bank groups take every batch of one, so a promoted read
+  (`starve_read_min1`) or write (`starve_write_min1`) is still waiting 20,000 cycles past the cap. With
+  MIN_BATCH 0 and the write queue at the high watermark, no read at all is issued in that time
+  (`starve_read_min0`). With MIN_BATCH 2 and a table whose tWTR_L exceeds tWTR_S + tCCD_S, two younger reads
+  pass the promoted read in every read batch, and the wait passes the specification's bound of 452 cycles
+  without end (`starve_read_wtr`). These four tests are in the known-issues list. Older row hits or row
+  misses of the other queue to the head's bank stay within the bound on the reset table, the closest at 424
+  of 450 cycles (`starve_read_older_misses`).
 - The refresh proofs hold at small sizes only (REFWAIT up to 3, tRFCab up to 7, tREFI up to 60 cycles, tRRD_S
   up to 3) by k-induction at depth 8, and they leave out the power unit's hold. The power-down term of the
   debt-bound register constraints is checked in simulation only (`pd_hold_debt_bound` and the refresh
