@@ -325,9 +325,8 @@
     starve_older("starve_write_older_misses", 1'b1, 32, 31, 60, 20, 1'b1);
   endtask
 
-  // Younger row hits of the other direction in the other banks of group 0 go before the older
-  // misses, so each of those leaves one batch after its row opens and holds the head's bank
-  // meanwhile.
+  // Younger row hits of the other direction in the other banks of group 0 can go before the
+  // older misses, which then hold the head's bank for a batch after their rows open.
   task automatic test_starve_read_older_misses_hits();
     starve_older("starve_read_older_misses_hits", 1'b0, 1, 0, 32, 20, 1'b1, 1'b1);
   endtask
