@@ -335,6 +335,27 @@
     starve_older("starve_write_older_misses_hits", 1'b1, 32, 31, 60, 20, 1'b1, 1'b1);
   endtask
 
+  // A slower row cycle (tRP 12, tRCD 16) that keeps the debt-bound constraints, so that the head's
+  // own row cannot open before the younger units have filled a batch of two.
+  task automatic starve_slow_rows();
+    phc_dev_pkg::phc_timing_t t = sched_table();
+    t.rp = 12;
+    t.rcd_rd = 16;
+    t.rcd_wr = 16;
+    if (t.rc < t.ras + t.rp) t.rc = t.ras + t.rp;
+    program_table(int'(point), t);
+  endtask
+
+  task automatic test_starve_read_older_misses_slow();
+    starve_slow_rows();
+    starve_older("starve_read_older_misses_slow", 1'b0, 1, 0, 32, 20, 1'b1);
+  endtask
+
+  task automatic test_starve_write_older_misses_slow();
+    starve_slow_rows();
+    starve_older("starve_write_older_misses_slow", 1'b1, 32, 31, 60, 20, 1'b1);
+  endtask
+
   task automatic starve_tests(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -348,6 +369,8 @@
       "starve_write_older_misses": test_starve_write_older_misses();
       "starve_read_older_misses_hits": test_starve_read_older_misses_hits();
       "starve_write_older_misses_hits": test_starve_write_older_misses_hits();
+      "starve_read_older_misses_slow": test_starve_read_older_misses_slow();
+      "starve_write_older_misses_slow": test_starve_write_older_misses_slow();
       default: found = 1'b0;
     endcase
   endtask

@@ -219,9 +219,12 @@ while layout is incomplete.
   MIN_BATCH 0 and the write queue at the high watermark, no read at all is issued in that time
   (`starve_read_min0`). With MIN_BATCH 2 and a table whose tWTR_L exceeds tWTR_S + tCCD_S, two younger reads
   pass the promoted read in every read batch, and the wait passes the specification's bound of 452 cycles
-  without end (`starve_read_wtr`). These four tests are in the known-issues list. Older row hits or row
-  misses of the other queue to the head's bank stay within the bound on the reset table, the closest at 424
-  of 450 cycles (`starve_read_older_misses`).
+  without end (`starve_read_wtr`). Older row misses of the other queue, each to a row of its own in the
+  head's bank, close the head's row again after every pair of batches. On the reset table this stays within
+  the bound, the closest at 424 of 450 cycles (`starve_read_older_misses`), but with tRP 12 and tRCD 16 a
+  promoted read waits 1,115 cycles against a bound of 588 and a promoted write 1,738 against 716
+  (`starve_read_older_misses_slow`, `starve_write_older_misses_slow`). These six tests are in the
+  known-issues list.
 - The refresh proofs hold at small sizes only (REFWAIT up to 3, tRFCab up to 7, tREFI up to 60 cycles, tRRD_S
   up to 3) by k-induction at depth 8, and they leave out the power unit's hold. The power-down term of the
   debt-bound register constraints is checked in simulation only (`pd_hold_debt_bound` and the refresh
