@@ -1099,6 +1099,7 @@ module phc_tb_top;
   `include "phc_tests_age.svh"
   `include "phc_tests_cover.svh"
   `include "phc_tests_review.svh"
+  `include "phc_tests_starve.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -1155,6 +1156,7 @@ module phc_tb_top;
         if (!found) age_tests(test_name, found);
         if (!found) cover_tests(test_name, found);
         if (!found) review_tests(test_name, found);
+        if (!found) starve_tests(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase
