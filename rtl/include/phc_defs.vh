@@ -9,6 +9,9 @@ localparam integer PHC_COL_W = 4;
 localparam integer PHC_POINT_W = 2;
 localparam integer PHC_NUM_POINT = 3;
 
+// frequency and power unit
+localparam integer PHC_FPU_STATE_W = 4;
+
 // axi port
 localparam integer PHC_ADDR_W = 32;
 localparam integer PHC_ID_W = 8;

@@ -10,6 +10,7 @@ localparam [11:0] PHC_R_HASH_BG0 = 12'h028;
 localparam [11:0] PHC_R_HASH_BG1 = 12'h02C;
 localparam [11:0] PHC_R_HASH_BA0 = 12'h030;
 localparam [11:0] PHC_R_HASH_BA1 = 12'h034;
+localparam [11:0] PHC_R_HASH_STRIDE = 12'h004;
 localparam [11:0] PHC_R_REF_CTRL = 12'h040;
 localparam [11:0] PHC_R_REF_CONT = 12'h048;
 localparam [11:0] PHC_R_SCH_WM = 12'h050;
@@ -22,6 +23,7 @@ localparam [11:0] PHC_R_CNT_CTRL = 12'h080;
 localparam [11:0] PHC_R_TBL_BASE = 12'h100;
 localparam [11:0] PHC_R_TBL_STRIDE = 12'h100;
 localparam integer PHC_R_TBL_WORDS = 36;
+localparam integer PHC_R_TBL_BLOCK_WORDS = 64;
 localparam integer PHC_TF_RL = 0;
 localparam integer PHC_TF_WL = 1;
 localparam integer PHC_TF_RCDRD = 2;
@@ -55,6 +57,7 @@ localparam integer PHC_TF_MR0 = 28;
 // refresh counters, one block per pseudo-channel
 localparam [11:0] PHC_R_CNT_BASE = 12'h400;
 localparam [11:0] PHC_R_CNT_STRIDE = 12'h020;
+localparam integer PHC_R_CNT_BLOCK_WORDS = 8;
 localparam [11:0] PHC_R_CNT_REFAB = 12'h000;
 localparam [11:0] PHC_R_CNT_REFPB = 12'h004;
 localparam [11:0] PHC_R_CNT_FORCE = 12'h008;
@@ -64,6 +67,7 @@ localparam [11:0] PHC_R_CNT_CONT = 12'h010;
 localparam [31:0] PHC_ID_VALUE = 32'h5048_4301;
 
 // reset values of the three points (333, 200 and 100 MHz), field order as above
+// verilog_format: off
 localparam [28*16-1:0] PHC_TBL_RST_P0 = {
   16'd16, 16'd82, 16'd1300, 16'd4, 16'd4, 16'd90, 16'd4, 16'd5, 16'd3, 16'd54, 16'd87, 16'd8,
   16'd2, 16'd1, 16'd2, 16'd2, 16'd5, 16'd1, 16'd1, 16'd3, 16'd1, 16'd7, 16'd6, 16'd3, 16'd3, 16'd3,
@@ -79,6 +83,7 @@ localparam [28*16-1:0] PHC_TBL_RST_P2 = {
   16'd1, 16'd2, 16'd2, 16'd2, 16'd1, 16'd1, 16'd1, 16'd1, 16'd2, 16'd2, 16'd1, 16'd2, 16'd2, 16'd2,
   16'd5
 };
+// verilog_format: on
 
 // configuration reset values
 localparam [0:0] PHC_CFG_RST_MAP_MODE = 1'b0;

@@ -102,3 +102,4 @@ localparam integer PHC_H_BG0 = 1;
 localparam integer PHC_H_BG1 = 2;
 localparam integer PHC_H_BA0 = 3;
 localparam integer PHC_H_BA1 = 4;
+localparam integer PHC_NUM_HASH = 5;

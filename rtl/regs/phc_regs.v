@@ -62,7 +62,7 @@ module phc_regs (
   output wire [PHC_POINT_W-1:0] phc_regs_switch_point;
   input wire phc_fpu_switch_busy;
   input wire [PHC_POINT_W-1:0] phc_fpu_point;
-  input wire [3:0] phc_fpu_state;
+  input wire [PHC_FPU_STATE_W-1:0] phc_fpu_state;
   input wire phc_fpu_init_done;
   input wire phc_fpu_pd;
   input wire phc_fpu_sr;
@@ -235,7 +235,7 @@ module phc_regs (
 
   // configuration registers
   reg phc_regs_map_mode_q;
-  reg [PHC_ROW_W-1:0] phc_regs_hash_q[0:4];
+  reg [PHC_ROW_W-1:0] phc_regs_hash_q[0:PHC_NUM_HASH-1];
   reg [PHC_C_REF_MODE_W-1:0] phc_regs_ref_mode_q;
   reg phc_regs_ref_order_q;
   reg [PHC_C_REF_POST_W-1:0] phc_regs_ref_post_q;
@@ -324,8 +324,8 @@ module phc_regs (
   // hash masks, reset to zero
   genvar h;
   generate
-    for (h = 0; h < 5; h = h + 1) begin : gen_hash
-      wire [11:0] phc_regs_hash_addr = PHC_R_HASH_PC + 12'd4 * h[11:0];
+    for (h = 0; h < PHC_NUM_HASH; h = h + 1) begin : gen_hash
+      wire [11:0] phc_regs_hash_addr = PHC_R_HASH_PC + PHC_R_HASH_STRIDE * h[11:0];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -358,13 +358,13 @@ module phc_regs (
   assign phc_regs_cfg[PHC_C_RESET_HOLD_LSB+:PHC_C_RESET_HOLD_W] = phc_regs_reset_hold_q;
 
   // timing tables, one register per field
-  wire [31:0] phc_regs_tbl_word[0:3*64-1];
+  wire [31:0] phc_regs_tbl_word[0:PHC_NUM_POINT*PHC_R_TBL_BLOCK_WORDS-1];
 
   genvar p;
   genvar f;
   generate
     for (p = 0; p < PHC_NUM_POINT; p = p + 1) begin : gen_point
-      for (f = 0; f < 64; f = f + 1) begin : gen_field
+      for (f = 0; f < PHC_R_TBL_BLOCK_WORDS; f = f + 1) begin : gen_field
         if (f < PHC_R_TBL_WORDS) begin : gen_used
           localparam integer FIELD_LSB = phc_regs_field_lsb(f);
           localparam integer FIELD_W = phc_regs_field_w(f);
@@ -391,9 +391,9 @@ module phc_regs (
           end
 
           assign phc_regs_tbl[p*PHC_TBL_W+FIELD_LSB+:FIELD_W] = phc_regs_field_q;
-          assign phc_regs_tbl_word[64*p+f] = phc_regs_field_word;
+          assign phc_regs_tbl_word[PHC_R_TBL_BLOCK_WORDS*p+f] = phc_regs_field_word;
         end else begin : gen_unused
-          assign phc_regs_tbl_word[64*p+f] = 32'd0;
+          assign phc_regs_tbl_word[PHC_R_TBL_BLOCK_WORDS*p+f] = 32'd0;
         end
       end
     end
@@ -418,7 +418,7 @@ module phc_regs (
   // refresh counters
   wire phc_regs_cnt_clear = phc_regs_wr_ok && (phc_regs_addr == PHC_R_CNT_CTRL) &&
       phc_regs_strb[0] && phc_regs_wdata[0];
-  wire [31:0] phc_regs_cnt_word[0:15];
+  wire [31:0] phc_regs_cnt_word[0:PHC_NUM_PC*PHC_R_CNT_BLOCK_WORDS-1];
 
   genvar c;
   genvar k;
@@ -432,7 +432,7 @@ module phc_regs (
         phc_ref_cnt_refab[c]
       };
 
-      for (k = 0; k < 8; k = k + 1) begin : gen_cnt
+      for (k = 0; k < PHC_R_CNT_BLOCK_WORDS; k = k + 1) begin : gen_cnt
         if (k < NUM_CNT) begin : gen_used
           reg [31:0] phc_regs_cnt_q;
 
@@ -446,9 +446,9 @@ module phc_regs (
             end
           end
 
-          assign phc_regs_cnt_word[8*c+k] = phc_regs_cnt_q;
+          assign phc_regs_cnt_word[PHC_R_CNT_BLOCK_WORDS*c+k] = phc_regs_cnt_q;
         end else begin : gen_unused
-          assign phc_regs_cnt_word[8*c+k] = 32'd0;
+          assign phc_regs_cnt_word[PHC_R_CNT_BLOCK_WORDS*c+k] = 32'd0;
         end
       end
     end
