@@ -67,7 +67,6 @@ module phc_btt (
   output wire [PHC_NUM_BANK*PHC_ROW_W-1:0] phc_btt_bank_row;
   output wire [PHC_NUM_BANK-1:0] phc_btt_bank_refreshing;
 
-  localparam integer SUM_W = 9;
   localparam integer GROUPS = 1 << PHC_BG_W;
   localparam integer BANKS_PER_GROUP = 1 << PHC_BA_W;
   localparam [1:0] PWR_NORMAL = 2'd0;
@@ -104,25 +103,25 @@ module phc_btt (
   // derived sums
   // The table changes only at a configuration load with nothing issued, so the
   // sums may trail it by one cycle. Single fields are used directly.
-  reg [SUM_W-1:0] phc_btt_rdpd_q;
-  reg [SUM_W-1:0] phc_btt_wrrec_q;
-  reg [SUM_W-1:0] phc_btt_wtrl_q;
-  reg [SUM_W-1:0] phc_btt_wtrs_q;
+  reg [PHC_T_SUM_W-1:0] phc_btt_rdpd_q;
+  reg [PHC_T_SUM_W-1:0] phc_btt_wrrec_q;
+  reg [PHC_T_SUM_W-1:0] phc_btt_wtrl_q;
+  reg [PHC_T_SUM_W-1:0] phc_btt_wtrs_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phc_btt_rdpd_q  <= {SUM_W{1'b0}};
-      phc_btt_wrrec_q <= {SUM_W{1'b0}};
-      phc_btt_wtrl_q  <= {SUM_W{1'b0}};
-      phc_btt_wtrs_q  <= {SUM_W{1'b0}};
+      phc_btt_rdpd_q  <= {PHC_T_SUM_W{1'b0}};
+      phc_btt_wrrec_q <= {PHC_T_SUM_W{1'b0}};
+      phc_btt_wtrl_q  <= {PHC_T_SUM_W{1'b0}};
+      phc_btt_wtrs_q  <= {PHC_T_SUM_W{1'b0}};
     end else begin
-      phc_btt_rdpd_q <= {{(SUM_W - PHC_T_RL_W) {1'b0}}, phc_btt_t_rl} + 9'd2;
-      phc_btt_wrrec_q <= {{(SUM_W - PHC_T_WL_W) {1'b0}}, phc_btt_t_wl} +
-          {{(SUM_W - PHC_T_WR_W) {1'b0}}, phc_btt_t_wr} + 9'd2;
-      phc_btt_wtrl_q <= {{(SUM_W - PHC_T_WL_W) {1'b0}}, phc_btt_t_wl} +
-          {{(SUM_W - PHC_T_WTRL_W) {1'b0}}, phc_btt_t_wtrl} + 9'd2;
-      phc_btt_wtrs_q <= {{(SUM_W - PHC_T_WL_W) {1'b0}}, phc_btt_t_wl} +
-          {{(SUM_W - PHC_T_WTRS_W) {1'b0}}, phc_btt_t_wtrs} + 9'd2;
+      phc_btt_rdpd_q <= {{(PHC_T_SUM_W - PHC_T_RL_W) {1'b0}}, phc_btt_t_rl} + 9'd2;
+      phc_btt_wrrec_q <= {{(PHC_T_SUM_W - PHC_T_WL_W) {1'b0}}, phc_btt_t_wl} +
+          {{(PHC_T_SUM_W - PHC_T_WR_W) {1'b0}}, phc_btt_t_wr} + 9'd2;
+      phc_btt_wtrl_q <= {{(PHC_T_SUM_W - PHC_T_WL_W) {1'b0}}, phc_btt_t_wl} +
+          {{(PHC_T_SUM_W - PHC_T_WTRL_W) {1'b0}}, phc_btt_t_wtrl} + 9'd2;
+      phc_btt_wtrs_q <= {{(PHC_T_SUM_W - PHC_T_WL_W) {1'b0}}, phc_btt_t_wl} +
+          {{(PHC_T_SUM_W - PHC_T_WTRS_W) {1'b0}}, phc_btt_t_wtrs} + 9'd2;
     end
   end
 
@@ -326,7 +325,7 @@ module phc_btt (
   );
 
   phc_btt_timer #(
-      .WIDTH(SUM_W)
+      .WIDTH(PHC_T_SUM_W)
   ) u_rdpd (
       .clk(clk),
       .rst_n(rst_n),
@@ -338,7 +337,7 @@ module phc_btt (
   );
 
   phc_btt_timer #(
-      .WIDTH(SUM_W)
+      .WIDTH(PHC_T_SUM_W)
   ) u_wrpd (
       .clk(clk),
       .rst_n(rst_n),

@@ -42,8 +42,6 @@ module phc_btt_bank (
   `include "phc_table.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer WRREC_W = 9;
-
   input wire clk;
   input wire rst_n;
   input wire phc_btt_bank_clear;
@@ -61,7 +59,7 @@ module phc_btt_bank (
   input wire [PHC_T_RAS_W-1:0] phc_btt_bank_t_ras;
   input wire [PHC_T_RC_W-1:0] phc_btt_bank_t_rc;
   input wire [PHC_T_RTP_W-1:0] phc_btt_bank_t_rtp;
-  input wire [WRREC_W-1:0] phc_btt_bank_t_wrrec;
+  input wire [PHC_T_SUM_W-1:0] phc_btt_bank_t_wrrec;
   input wire [PHC_T_RFCPB_W-1:0] phc_btt_bank_t_rfcpb;
   input wire phc_btt_bank_one_rcdrd;
   input wire phc_btt_bank_one_rcdwr;
@@ -78,12 +76,11 @@ module phc_btt_bank (
   output wire phc_btt_bank_prea_ready_d;
   output wire phc_btt_bank_rfcpb_busy_d;
   output wire phc_btt_bank_open_d;
-  output wire [PHC_ROW_W-1:0] phc_btt_bank_row_q;
+  output reg [PHC_ROW_W-1:0] phc_btt_bank_row_q;
 
-  reg phc_btt_bank_active_q;
-  reg phc_btt_bank_pending_q;
-  reg phc_btt_bank_pending_wr_q;
-  reg [PHC_ROW_W-1:0] phc_btt_bank_row_r;
+  reg  phc_btt_bank_active_q;
+  reg  phc_btt_bank_pending_q;
+  reg  phc_btt_bank_pending_wr_q;
   wire phc_btt_bank_active_d;
   wire phc_btt_bank_pending_d;
   wire phc_btt_bank_pending_wr_d;
@@ -99,9 +96,9 @@ module phc_btt_bank (
   wire phc_btt_bank_rtp_ready_d;
   wire phc_btt_bank_wrrec_ready_d;
   wire phc_btt_bank_rfcpb_ready_d;
-  reg phc_btt_bank_ras_ready_q;
-  reg phc_btt_bank_rtp_ready_q;
-  reg phc_btt_bank_wrrec_ready_q;
+  reg  phc_btt_bank_ras_ready_q;
+  reg  phc_btt_bank_rtp_ready_q;
+  reg  phc_btt_bank_wrrec_ready_q;
 
   // auto-precharge fires in the first cycle an explicit PRE would be legal
   assign phc_btt_bank_column = phc_btt_bank_rd | phc_btt_bank_wr;
@@ -143,9 +140,9 @@ module phc_btt_bank (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phc_btt_bank_row_r <= {PHC_ROW_W{1'b0}};
+      phc_btt_bank_row_q <= {PHC_ROW_W{1'b0}};
     end else if (phc_btt_bank_act) begin
-      phc_btt_bank_row_r <= phc_btt_bank_row_in;
+      phc_btt_bank_row_q <= phc_btt_bank_row_in;
     end
   end
 
@@ -224,7 +221,7 @@ module phc_btt_bank (
 
   // write recovery is at least 3 cycles, so its one-cycle flag is constant
   phc_btt_timer #(
-      .WIDTH(WRREC_W)
+      .WIDTH(PHC_T_SUM_W)
   ) u_wrrec (
       .clk(clk),
       .rst_n(rst_n),
@@ -269,6 +266,5 @@ module phc_btt_bank (
 
   assign phc_btt_bank_rfcpb_busy_d = ~phc_btt_bank_rfcpb_ready_d;
   assign phc_btt_bank_open_d = phc_btt_bank_usable_d;
-  assign phc_btt_bank_row_q = phc_btt_bank_row_r;
 
 endmodule

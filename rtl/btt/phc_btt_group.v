@@ -30,7 +30,6 @@ module phc_btt_group (
   `include "phc_table.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer WTR_W = 9;
   localparam integer BANKS = 1 << PHC_BA_W;
 
   input wire clk;
@@ -47,8 +46,8 @@ module phc_btt_group (
   input wire [PHC_T_RRDS_W-1:0] phc_btt_group_t_rrds;
   input wire [PHC_T_CCDL_W-1:0] phc_btt_group_t_ccdl;
   input wire [PHC_T_CCDS_W-1:0] phc_btt_group_t_ccds;
-  input wire [WTR_W-1:0] phc_btt_group_t_wtrl;
-  input wire [WTR_W-1:0] phc_btt_group_t_wtrs;
+  input wire [PHC_T_SUM_W-1:0] phc_btt_group_t_wtrl;
+  input wire [PHC_T_SUM_W-1:0] phc_btt_group_t_wtrs;
   input wire phc_btt_group_one_rrdl;
   input wire phc_btt_group_one_rrds;
   input wire phc_btt_group_one_ccdl;
@@ -167,7 +166,7 @@ module phc_btt_group (
 
   // write to read turnaround, at least 3 cycles
   phc_btt_timer #(
-      .WIDTH(WTR_W)
+      .WIDTH(PHC_T_SUM_W)
   ) u_wtrl (
       .clk(clk),
       .rst_n(rst_n),
@@ -179,7 +178,7 @@ module phc_btt_group (
   );
 
   phc_btt_timer #(
-      .WIDTH(WTR_W)
+      .WIDTH(PHC_T_SUM_W)
   ) u_wtrs (
       .clk(clk),
       .rst_n(rst_n),

@@ -29,6 +29,9 @@ localparam integer PHC_T_REFIPB_W = 12;
 localparam integer PHC_T_REFWAIT_W = 8;
 localparam integer PHC_T_MR_W = 8 * 8;
 
+// sum of two fields and a small constant
+localparam integer PHC_T_SUM_W = 9;
+
 localparam integer PHC_T_RL_LSB = 0;
 localparam integer PHC_T_WL_LSB = PHC_T_RL_LSB + PHC_T_RL_W;
 localparam integer PHC_T_RCDRD_LSB = PHC_T_WL_LSB + PHC_T_WL_W;
