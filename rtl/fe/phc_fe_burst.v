@@ -18,8 +18,7 @@ module phc_fe_burst #(
     phc_fe_burst_pc,
     phc_fe_burst_err,
     phc_fe_burst_first,
-    phc_fe_burst_last,
-    phc_fe_burst_busy
+    phc_fe_burst_last
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -51,7 +50,6 @@ module phc_fe_burst #(
   output wire phc_fe_burst_err;
   output wire phc_fe_burst_first;
   output wire phc_fe_burst_last;
-  output wire phc_fe_burst_busy;
 
   // request fifo
   wire [ENTRY_W-1:0] phc_fe_burst_push_data;
@@ -145,7 +143,6 @@ module phc_fe_burst #(
   assign phc_fe_burst_err = phc_fe_burst_cur_err;
   assign phc_fe_burst_first = ~phc_fe_burst_active_q;
   assign phc_fe_burst_last = (phc_fe_burst_cur_rem == {PHC_LEN_W{1'b0}});
-  assign phc_fe_burst_busy = phc_fe_burst_valid;
   assign phc_fe_burst_pop = phc_fe_burst_step & ~phc_fe_burst_active_q;
 
   // next beat address

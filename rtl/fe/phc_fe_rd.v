@@ -87,7 +87,6 @@ module phc_fe_rd (
   wire phc_fe_rd_unit_err;
   wire phc_fe_rd_unit_first;
   wire phc_fe_rd_unit_last;
-  wire phc_fe_rd_gen_busy;
   wire phc_fe_rd_step;
 
   assign phc_axi_arready = phc_fe_rd_enable & ~phc_fe_rd_ar_full;
@@ -111,8 +110,7 @@ module phc_fe_rd (
       .phc_fe_burst_pc       (phc_fe_rd_unit_pc),
       .phc_fe_burst_err      (phc_fe_rd_unit_err),
       .phc_fe_burst_first    (phc_fe_rd_unit_first),
-      .phc_fe_burst_last     (phc_fe_rd_unit_last),
-      .phc_fe_burst_busy     (phc_fe_rd_gen_busy)
+      .phc_fe_burst_last     (phc_fe_rd_unit_last)
   );
 
   // reorder buffer slots, decerr units included
@@ -246,7 +244,7 @@ module phc_fe_rd (
 
   // status
   assign phc_fe_rd_decerr = phc_fe_rd_s1_valid_q & phc_fe_rd_s1_err_q & phc_fe_rd_s1_first_q;
-  assign phc_fe_rd_busy = phc_fe_rd_gen_busy | phc_fe_rd_ar_accept | phc_fe_rd_s1_valid_q |
+  assign phc_fe_rd_busy = phc_fe_rd_unit_valid | phc_fe_rd_ar_accept | phc_fe_rd_s1_valid_q |
       (|phc_fe_rd_rq_valid_q);
   assign phc_fe_rd_pending = phc_fe_rd_step | phc_fe_rd_emit;
 

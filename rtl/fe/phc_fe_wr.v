@@ -1,12 +1,4 @@
-module phc_fe_wr #(
-    parameter integer ID_W     = 8,
-    parameter integer DATA_W   = 512,
-    parameter integer STRB_W   = 64,
-    parameter integer WQ_DEPTH = 32,
-    parameter integer WSLOT_W  = 5,
-    parameter integer B_DEPTH  = 16,
-    parameter integer B_PTR_W  = 4
-) (
+module phc_fe_wr (
     clk,
     rst_n,
     phc_fe_wr_enable,
@@ -49,6 +41,14 @@ module phc_fe_wr #(
   `include "phc_defs.vh"
   `include "phc_table.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  parameter integer ID_W = PHC_ID_W;
+  parameter integer DATA_W = PHC_AXI_DATA_W;
+  parameter integer STRB_W = PHC_AXI_STRB_W;
+  parameter integer WQ_DEPTH = PHC_WQ_DEPTH;
+  parameter integer WSLOT_W = PHC_WSLOT_W;
+  parameter integer B_DEPTH = 16;
+  parameter integer B_PTR_W = 4;
 
   localparam integer WDB_W = DATA_W + STRB_W;
 
@@ -107,7 +107,6 @@ module phc_fe_wr #(
   wire phc_fe_wr_beat_first;
   /* verilator lint_on UNUSEDSIGNAL */
   wire phc_fe_wr_beat_last;
-  wire phc_fe_wr_gen_busy;
   wire phc_fe_wr_w_accept;
 
   reg [B_PTR_W:0] phc_fe_wr_outstanding_q;
@@ -137,8 +136,7 @@ module phc_fe_wr #(
       .phc_fe_burst_pc       (phc_fe_wr_beat_pc),
       .phc_fe_burst_err      (phc_fe_wr_beat_err),
       .phc_fe_burst_first    (phc_fe_wr_beat_first),
-      .phc_fe_burst_last     (phc_fe_wr_beat_last),
-      .phc_fe_burst_busy     (phc_fe_wr_gen_busy)
+      .phc_fe_burst_last     (phc_fe_wr_beat_last)
   );
 
   // write data buffer slots and rams
@@ -321,7 +319,7 @@ module phc_fe_wr #(
 
   // status
   assign phc_fe_wr_decerr = phc_fe_wr_b_push & phc_fe_wr_s1_err_q;
-  assign phc_fe_wr_busy = phc_fe_wr_gen_busy | phc_fe_wr_aw_accept | phc_fe_wr_s1_valid_q |
+  assign phc_fe_wr_busy = phc_fe_wr_beat_valid | phc_fe_wr_aw_accept | phc_fe_wr_s1_valid_q |
       (|phc_fe_wr_wq_valid_q);
   assign phc_fe_wr_pending = phc_fe_wr_w_accept | phc_fe_wr_emit;
 
