@@ -31,6 +31,7 @@ localparam [1:0] PHC_RESP_DECERR = 2'd3;
 // phy data
 localparam integer PHC_PHY_DATA_W = 256;
 localparam integer PHC_PHY_STRB_W = 32;
+localparam integer PHC_UNIT_BEATS = PHC_AXI_DATA_W / PHC_PHY_DATA_W;
 
 // queues and buffers
 localparam integer PHC_RQ_DEPTH = 64;

@@ -1,28 +1,28 @@
 module phc_rrp (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         phc_fe_alloc_valid,
-    input  wire         phc_fe_alloc_pc,
-    input  wire [  5:0] phc_fe_alloc_slot,
-    input  wire [  7:0] phc_fe_alloc_id,
-    input  wire         phc_fe_alloc_last,
-    input  wire         phc_fe_alloc_err,
-    output wire         phc_rrp_free_valid,
-    output wire         phc_rrp_free_pc,
-    output wire [  5:0] phc_rrp_free_slot,
-    input  wire [  1:0] phc_sch_irf_push,
-    input  wire [ 11:0] phc_sch_irf_slot,
-    output wire [  1:0] phc_rrp_irf_ready,
-    output wire [  1:0] phc_rrp_irf_empty,
-    input  wire [  1:0] phc_phy_rdata_valid,
-    input  wire [511:0] phc_phy_rdata,
-    output wire [  7:0] phc_axi_rid,
-    output wire [511:0] phc_axi_rdata,
-    output wire [  1:0] phc_axi_rresp,
-    output wire         phc_axi_rlast,
-    output wire         phc_axi_rvalid,
-    input  wire         phc_axi_rready,
-    output wire [  1:0] phc_rrp_orphan_pulse
+    clk,
+    rst_n,
+    phc_fe_alloc_valid,
+    phc_fe_alloc_pc,
+    phc_fe_alloc_slot,
+    phc_fe_alloc_id,
+    phc_fe_alloc_last,
+    phc_fe_alloc_err,
+    phc_rrp_free_valid,
+    phc_rrp_free_pc,
+    phc_rrp_free_slot,
+    phc_sch_irf_push,
+    phc_sch_irf_slot,
+    phc_rrp_irf_ready,
+    phc_rrp_irf_empty,
+    phc_phy_rdata_valid,
+    phc_phy_rdata,
+    phc_axi_rid,
+    phc_axi_rdata,
+    phc_axi_rresp,
+    phc_axi_rlast,
+    phc_axi_rvalid,
+    phc_axi_rready,
+    phc_rrp_orphan_pulse
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -30,10 +30,35 @@ module phc_rrp (
   `include "phc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+  input wire phc_fe_alloc_valid;
+  input wire phc_fe_alloc_pc;
+  input wire [PHC_RSLOT_W-1:0] phc_fe_alloc_slot;
+  input wire [PHC_ID_W-1:0] phc_fe_alloc_id;
+  input wire phc_fe_alloc_last;
+  input wire phc_fe_alloc_err;
+  output wire phc_rrp_free_valid;
+  output wire phc_rrp_free_pc;
+  output wire [PHC_RSLOT_W-1:0] phc_rrp_free_slot;
+  input wire [PHC_NUM_PC-1:0] phc_sch_irf_push;
+  input wire [PHC_NUM_PC*PHC_RSLOT_W-1:0] phc_sch_irf_slot;
+  output wire [PHC_NUM_PC-1:0] phc_rrp_irf_ready;
+  output wire [PHC_NUM_PC-1:0] phc_rrp_irf_empty;
+  input wire [PHC_NUM_PC-1:0] phc_phy_rdata_valid;
+  input wire [PHC_NUM_PC*PHC_PHY_DATA_W-1:0] phc_phy_rdata;
+  output wire [PHC_ID_W-1:0] phc_axi_rid;
+  output wire [PHC_AXI_DATA_W-1:0] phc_axi_rdata;
+  output wire [1:0] phc_axi_rresp;
+  output wire phc_axi_rlast;
+  output wire phc_axi_rvalid;
+  input wire phc_axi_rready;
+  output wire [PHC_NUM_PC-1:0] phc_rrp_orphan_pulse;
+
   wire [PHC_NUM_PC-1:0] phc_rrp_wr_en;
   wire [PHC_NUM_PC*PHC_RSLOT_W-1:0] phc_rrp_wr_slot;
   wire [PHC_NUM_PC*PHC_AXI_DATA_W-1:0] phc_rrp_wr_data;
-  wire [PHC_NUM_PC*2-1:0] phc_rrp_wr_mask;
+  wire [PHC_NUM_PC*PHC_UNIT_BEATS-1:0] phc_rrp_wr_mask;
   wire [PHC_NUM_PC-1:0] phc_rrp_done_valid;
   wire [PHC_NUM_PC*PHC_RSLOT_W-1:0] phc_rrp_done_slot;
   wire [PHC_NUM_PC-1:0] phc_rrp_rd_en;
@@ -65,7 +90,7 @@ module phc_rrp (
           .phc_rrp_wr_en       (phc_rrp_wr_en[p]),
           .phc_rrp_wr_slot     (phc_rrp_wr_slot[p*PHC_RSLOT_W+:PHC_RSLOT_W]),
           .phc_rrp_wr_data     (phc_rrp_wr_data[p*PHC_AXI_DATA_W+:PHC_AXI_DATA_W]),
-          .phc_rrp_wr_mask     (phc_rrp_wr_mask[p*2+:2]),
+          .phc_rrp_wr_mask     (phc_rrp_wr_mask[p*PHC_UNIT_BEATS+:PHC_UNIT_BEATS]),
           .phc_rrp_done_valid  (phc_rrp_done_valid[p]),
           .phc_rrp_done_slot   (phc_rrp_done_slot[p*PHC_RSLOT_W+:PHC_RSLOT_W])
       );
@@ -74,14 +99,14 @@ module phc_rrp (
       phc_ram_1r1w #(
           .DEPTH (PHC_RQ_DEPTH),
           .WIDTH (PHC_AXI_DATA_W),
-          .MASK_W(2),
+          .MASK_W(PHC_UNIT_BEATS),
           .ADDR_W(PHC_RSLOT_W)
       ) u_rob (
           .clk          (clk),
           .phc_ram_we   (phc_rrp_wr_en[p]),
           .phc_ram_waddr(phc_rrp_wr_slot[p*PHC_RSLOT_W+:PHC_RSLOT_W]),
           .phc_ram_wdata(phc_rrp_wr_data[p*PHC_AXI_DATA_W+:PHC_AXI_DATA_W]),
-          .phc_ram_wmask(phc_rrp_wr_mask[p*2+:2]),
+          .phc_ram_wmask(phc_rrp_wr_mask[p*PHC_UNIT_BEATS+:PHC_UNIT_BEATS]),
           .phc_ram_re   (phc_rrp_rd_en[p]),
           .phc_ram_raddr(phc_rrp_rd_slot),
           .phc_ram_rdata(phc_rrp_rd_data[p*PHC_AXI_DATA_W+:PHC_AXI_DATA_W])

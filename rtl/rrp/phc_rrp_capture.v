@@ -1,19 +1,19 @@
 module phc_rrp_capture (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         phc_sch_irf_push,
-    input  wire [  5:0] phc_sch_irf_slot,
-    input  wire         phc_phy_rdata_valid,
-    input  wire [255:0] phc_phy_rdata,
-    output wire         phc_rrp_irf_ready,
-    output wire         phc_rrp_irf_empty,
-    output wire         phc_rrp_orphan_pulse,
-    output wire         phc_rrp_wr_en,
-    output wire [  5:0] phc_rrp_wr_slot,
-    output wire [511:0] phc_rrp_wr_data,
-    output wire [  1:0] phc_rrp_wr_mask,
-    output wire         phc_rrp_done_valid,
-    output wire [  5:0] phc_rrp_done_slot
+    clk,
+    rst_n,
+    phc_sch_irf_push,
+    phc_sch_irf_slot,
+    phc_phy_rdata_valid,
+    phc_phy_rdata,
+    phc_rrp_irf_ready,
+    phc_rrp_irf_empty,
+    phc_rrp_orphan_pulse,
+    phc_rrp_wr_en,
+    phc_rrp_wr_slot,
+    phc_rrp_wr_data,
+    phc_rrp_wr_mask,
+    phc_rrp_done_valid,
+    phc_rrp_done_slot
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -21,16 +21,32 @@ module phc_rrp_capture (
   `include "phc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+  input wire phc_sch_irf_push;
+  input wire [PHC_RSLOT_W-1:0] phc_sch_irf_slot;
+  input wire phc_phy_rdata_valid;
+  input wire [PHC_PHY_DATA_W-1:0] phc_phy_rdata;
+  output wire phc_rrp_irf_ready;
+  output wire phc_rrp_irf_empty;
+  output wire phc_rrp_orphan_pulse;
+  output wire phc_rrp_wr_en;
+  output wire [PHC_RSLOT_W-1:0] phc_rrp_wr_slot;
+  output wire [PHC_AXI_DATA_W-1:0] phc_rrp_wr_data;
+  output wire [PHC_UNIT_BEATS-1:0] phc_rrp_wr_mask;
+  output wire phc_rrp_done_valid;
+  output wire [PHC_RSLOT_W-1:0] phc_rrp_done_slot;
+
   localparam integer IRF_PTR_W = $clog2(PHC_IRF_DEPTH);
 
   reg phc_rrp_beat_valid_s0_q;
-  reg [255:0] phc_rrp_beat_data_s0_q;
+  reg [PHC_PHY_DATA_W-1:0] phc_rrp_beat_data_s0_q;
   reg phc_rrp_beat_odd_q;
   reg phc_rrp_irf_ready_q;
   reg phc_rrp_irf_empty_q;
   reg phc_rrp_orphan_q;
 
-  wire [5:0] phc_rrp_irf_head;
+  wire [PHC_RSLOT_W-1:0] phc_rrp_irf_head;
   wire phc_rrp_irf_fifo_empty;
   wire phc_rrp_irf_fifo_full;
   wire [IRF_PTR_W:0] phc_rrp_irf_count;

@@ -1,33 +1,53 @@
-module phc_rrp_order #(
-    parameter integer RQ_DEPTH = 64,
-    parameter integer SLOT_W   = 6,
-    parameter integer ID_W     = 8
-) (
-    input  wire                clk,
-    input  wire                rst_n,
-    input  wire                phc_fe_alloc_valid,
-    input  wire                phc_fe_alloc_pc,
-    input  wire [  SLOT_W-1:0] phc_fe_alloc_slot,
-    input  wire [    ID_W-1:0] phc_fe_alloc_id,
-    input  wire                phc_fe_alloc_last,
-    input  wire                phc_fe_alloc_err,
-    input  wire [         1:0] phc_rrp_done_valid,
-    input  wire [2*SLOT_W-1:0] phc_rrp_done_slot,
-    input  wire                phc_rrp_room,
-    output wire [         1:0] phc_rrp_rd_en,
-    output wire [  SLOT_W-1:0] phc_rrp_rd_slot,
-    output wire                phc_rrp_pick_valid_s1,
-    output wire                phc_rrp_pick_pc_s1,
-    output wire [  SLOT_W-1:0] phc_rrp_pick_slot_s1,
-    output wire [    ID_W-1:0] phc_rrp_pick_id_s1,
-    output wire                phc_rrp_pick_last_s1,
-    output wire                phc_rrp_pick_err_s1
+module phc_rrp_order (
+    clk,
+    rst_n,
+    phc_fe_alloc_valid,
+    phc_fe_alloc_pc,
+    phc_fe_alloc_slot,
+    phc_fe_alloc_id,
+    phc_fe_alloc_last,
+    phc_fe_alloc_err,
+    phc_rrp_done_valid,
+    phc_rrp_done_slot,
+    phc_rrp_room,
+    phc_rrp_rd_en,
+    phc_rrp_rd_slot,
+    phc_rrp_pick_valid_s1,
+    phc_rrp_pick_pc_s1,
+    phc_rrp_pick_slot_s1,
+    phc_rrp_pick_id_s1,
+    phc_rrp_pick_last_s1,
+    phc_rrp_pick_err_s1
 );
 
   /* verilator lint_off UNUSEDPARAM */
   // shared constants, not all used here
   `include "phc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  parameter integer RQ_DEPTH = PHC_RQ_DEPTH;
+  parameter integer SLOT_W = PHC_RSLOT_W;
+  parameter integer ID_W = PHC_ID_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire phc_fe_alloc_valid;
+  input wire phc_fe_alloc_pc;
+  input wire [SLOT_W-1:0] phc_fe_alloc_slot;
+  input wire [ID_W-1:0] phc_fe_alloc_id;
+  input wire phc_fe_alloc_last;
+  input wire phc_fe_alloc_err;
+  input wire [PHC_NUM_PC-1:0] phc_rrp_done_valid;
+  input wire [PHC_NUM_PC*SLOT_W-1:0] phc_rrp_done_slot;
+  input wire phc_rrp_room;
+  output wire [PHC_NUM_PC-1:0] phc_rrp_rd_en;
+  output wire [SLOT_W-1:0] phc_rrp_rd_slot;
+  output wire phc_rrp_pick_valid_s1;
+  output wire phc_rrp_pick_pc_s1;
+  output wire [SLOT_W-1:0] phc_rrp_pick_slot_s1;
+  output wire [ID_W-1:0] phc_rrp_pick_id_s1;
+  output wire phc_rrp_pick_last_s1;
+  output wire phc_rrp_pick_err_s1;
 
   localparam integer ENTRIES = PHC_NUM_PC * RQ_DEPTH;
   localparam integer INDEX_W = 1 + SLOT_W;
@@ -146,7 +166,7 @@ module phc_rrp_order #(
         end
       end
 
-      // entry fields
+      // entry fields need no reset because each is written before a set flag lets it be read
       always @(posedge clk) begin
         if (phc_rrp_alloc_hit[e]) begin
           phc_rrp_id_q[e*ID_W+:ID_W] <= phc_rrp_alloc_id_s0_q;
@@ -174,6 +194,7 @@ module phc_rrp_order #(
     end
   end
 
+  // the pick fields need no reset because they are read only while the valid register is set
   always @(posedge clk) begin
     if (phc_rrp_grant_any) begin
       phc_rrp_pick_index_s1_q <= phc_rrp_pick_index;
