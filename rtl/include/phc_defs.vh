@@ -9,6 +9,9 @@ localparam integer PHC_COL_W = 4;
 localparam integer PHC_POINT_W = 2;
 localparam integer PHC_NUM_POINT = 3;
 
+// frequency and power unit
+localparam integer PHC_FPU_STATE_W = 4;
+
 // axi port
 localparam integer PHC_ADDR_W = 32;
 localparam integer PHC_ID_W = 8;
@@ -28,6 +31,7 @@ localparam [1:0] PHC_RESP_DECERR = 2'd3;
 // phy data
 localparam integer PHC_PHY_DATA_W = 256;
 localparam integer PHC_PHY_STRB_W = 32;
+localparam integer PHC_UNIT_BEATS = PHC_AXI_DATA_W / PHC_PHY_DATA_W;
 
 // queues and buffers
 localparam integer PHC_RQ_DEPTH = 64;
