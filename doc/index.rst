@@ -21,6 +21,7 @@ describe each unit as built, and the design review records the faults found in t
    microarch/fpu
    microarch/regs
    microarch/lib
+   implementation
    design_review
    verification_plan
    model
