@@ -163,6 +163,8 @@ module phc_fpu (
   wire phc_fpu_hold = phc_fpu_hold_q || phc_fpu_pd_start || phc_fpu_drain_done;
 
   // clock-change handshake
+  // the acknowledge point skips the synchronizer because it is read only in the first cycle of a
+  // request in which the synchronized acknowledge is high, a cycle or more after the point settled
   wire phc_fpu_hs_state = (phc_fpu_state_q == S_INIT_CLOCK) || (phc_fpu_state_q == S_SR_CLOCK);
   wire phc_fpu_hs_allowed = (phc_fpu_state_q == S_INIT_CLOCK) || (&phc_btt_srx_ok);
   wire phc_fpu_hs_grant = phc_fpu_hs_state && (phc_fpu_hs_q == HS_WAIT) && phc_clk_ack_sync &&

@@ -1,5 +1,6 @@
 module phc_sync #(
-    parameter integer WIDTH = 1
+    parameter integer WIDTH = 1,
+    parameter [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -12,8 +13,8 @@ module phc_sync #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phc_sync_meta_q <= {WIDTH{1'b0}};
-      phc_sync_out_q  <= {WIDTH{1'b0}};
+      phc_sync_meta_q <= RESET_VALUE;
+      phc_sync_out_q  <= RESET_VALUE;
     end else begin
       phc_sync_meta_q <= phc_sync_in;
       phc_sync_out_q  <= phc_sync_meta_q;

@@ -102,8 +102,10 @@ module phc_top (
       .phc_rst_live (phc_top_rst_live)
   );
 
+  // the acknowledge resets high, so a request after reset waits until it is seen low
   phc_sync #(
-      .WIDTH(2)
+      .WIDTH      (2),
+      .RESET_VALUE(2'b01)
   ) u_sync (
       .clk         (clk),
       .rst_n       (phc_top_rst_n),
