@@ -423,7 +423,9 @@ module phc_fpu (
   assign phc_fpu_cfg = phc_fpu_cfg_q;
   assign phc_fpu_fe_enable = phc_fpu_fe_enable_q;
   assign phc_fpu_sch_hold = phc_fpu_hold;
-  assign phc_fpu_ref_run = phc_fpu_ref_run_q;
+  // the run drops in the cycle that completes the drain, so a tick there cannot carry a debt into
+  // self-refresh. the drain decision is built from registered flags and already drives the hold.
+  assign phc_fpu_ref_run = phc_fpu_ref_run_q && !phc_fpu_drain_done;
   assign phc_fpu_ref_restart = phc_fpu_ref_restart_q;
   assign phc_fpu_btt_reset = phc_fpu_btt_reset_q;
   assign phc_fpu_row_valid = phc_fpu_issue;
