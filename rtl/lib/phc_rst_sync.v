@@ -10,6 +10,9 @@ module phc_rst_sync (
   reg phc_rst_live_q;
 
   // assert asynchronously, release on the second edge
+  // live is a copy of the released reset for logic that needs it as data, so the reset tree stays
+  // off data paths. keep stops synthesis merging it back into the flop that drives the tree.
+  (* keep *)
   always @(posedge clk or negedge phc_rst_n_in) begin
     if (!phc_rst_n_in) begin
       phc_rst_meta_q <= 1'b0;
@@ -22,10 +25,7 @@ module phc_rst_sync (
     end
   end
 
-  // a copy of the released reset for logic that needs it as data, so the reset tree stays off
-  // data paths
-  assign phc_rst_live = phc_rst_live_q;
-
   assign phc_rst_n_out = phc_rst_out_q;
+  assign phc_rst_live  = phc_rst_live_q;
 
 endmodule
