@@ -7,10 +7,8 @@ module phc_ref (
     phc_fpu_ref_restart,
     phc_temp_hot,
     phc_btt_bank_open,
-    phc_btt_pre_ok,
     phc_btt_refpb_ok,
     phc_btt_bank_refreshing,
-    phc_btt_prea_ok,
     phc_btt_refab_ok,
     phc_sch_bank_busy,
     phc_sch_ref_grant,
@@ -46,16 +44,8 @@ module phc_ref (
   input wire phc_fpu_ref_restart;
   input wire phc_temp_hot;
   input wire [PHC_NUM_BANK-1:0] phc_btt_bank_open;
-  // precharge readiness is checked by the scheduler before it grants
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [PHC_NUM_BANK-1:0] phc_btt_pre_ok;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [PHC_NUM_BANK-1:0] phc_btt_refpb_ok;
   input wire [PHC_NUM_BANK-1:0] phc_btt_bank_refreshing;
-  // precharge readiness is checked by the scheduler before it grants
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire phc_btt_prea_ok;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire phc_btt_refab_ok;
   input wire [PHC_NUM_BANK-1:0] phc_sch_bank_busy;
   input wire phc_sch_ref_grant;
