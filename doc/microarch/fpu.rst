@@ -22,7 +22,8 @@ the refresh engines, releasing the schedulers and opening the front end.
 
 A switch request is taken in normal operation. The unit freezes the front end, waits for the drain
 condition in two consecutive cycles (and at least three cycles after the freeze, to let every producer's
-registered flag settle), holds the schedulers and stops the refresh engines. It then issues PREA and SRE,
+registered flag settle), holds the schedulers and stops the refresh engines. Both take effect in the cycle
+that completes the drain, so no command issues and no refresh tick counts in it. It then issues PREA and SRE,
 waits for tCKESR, runs the handshake to the target, issues SRX and the mode-register writes, and reopens.
 
 Power-down is decided from the registered idle condition and an idle counter. The hold to the schedulers is
@@ -39,6 +40,12 @@ Handshake
 The request rises only while the synchronized acknowledge is low. The unit drops it when the acknowledge is
 seen high and compares ``phc_clk_ack_point`` with the request. A match loads the table. The unit then waits
 for the acknowledge to fall, and after a mismatch it requests again.
+
+The acknowledge synchronizer resets high. After a reset that cuts a handshake while the clock generator still
+holds its acknowledge, the first request therefore waits until the acknowledge has been seen low, and the old
+acknowledge is never taken as the grant. ``phc_clk_ack_point`` has no synchronizer. It is read only in the
+first cycle of a request in which the synchronized acknowledge is high, when the raw acknowledge has been high
+for at least a cycle and the generator holds the point stable.
 
 Known limits
 ------------

@@ -13,9 +13,10 @@ The library (``rtl/lib``) holds the blocks that a technology may replace: RAMs, 
      - One write port with a group write mask and one read port, with registered read data valid the cycle
        after the read enable. A read of an address written in the same cycle returns the old data.
    * - ``phc_sync``
-     - Two-flop synchronizer of any width, reset to zero.
+     - Two-flop synchronizer of any width, reset to zero or to a value given by parameter.
    * - ``phc_rst_sync``
-     - Reset synchronizer. It asserts asynchronously and releases on the second rising edge.
+     - Reset synchronizer. It asserts asynchronously and releases on the second rising edge. A second
+       release flop, kept apart from the first in synthesis, gives the reset as data to the APB ready.
    * - ``phc_fifo``
      - Flop FIFO with count, full and empty, used for the address, response, issued-read and output queues.
 
