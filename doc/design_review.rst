@@ -81,7 +81,13 @@ and passes in the current tree. The known issues of the README carry every row t
        acknowledge can answer a new clock-change request.
      - high
      - Every initialization runs a four-phase clock-change handshake to point 0 while device reset is held.
-     - ``reset_at_point1``, ``reset_at_point2``, ``reset_in_srx``, ``reset_in_handshake``
+       The acknowledge synchronizer resets high, so the first request waits until the acknowledge has been
+       seen low. It used to reset low, and a request rose two cycles after the release against the
+       acknowledge of the switch that the reset cut, which was taken as the grant when its point was 0.
+     - ``reset_at_point1``, ``reset_at_point2``, ``reset_in_srx``, ``reset_in_handshake``;
+       ``review_reset_at_ack0`` and ``review_reset_at_ack2`` (reset while the acknowledge of a switch to
+       point 0 or 2 is held for 150 to 300 cycles), which show no request while it is high and a new clock
+       change before initialization completes
      - passes
    * - 10
      - The p99 latency target cannot pass with all-bank refresh, because every read arriving during tRP +
@@ -252,4 +258,12 @@ recorded here in the same form.
      - Both debt-bound register constraints add tPD + tXP when PD.EN is set, and the refresh checker's
        progress bound adds the same.
      - ``pd_hold_debt_bound`` at the largest tPD the constraint allows, with the temperature flag high
+     - passes
+   * - D9
+     - The refresh interval ran until the cycle after a switch drain completed. A tick in the completing
+       cycle left a debt of one through self-refresh, and that refresh was dropped at the configuration load.
+     - high
+     - The power unit drops the run of the refresh engines in the cycle that completes the drain.
+     - ``review_switch_debt`` (150 switches at the active point with the halved interval, DEBT read in
+       self-refresh)
      - passes
