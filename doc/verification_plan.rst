@@ -114,8 +114,8 @@ Clocking, reset and initialization
    * - Initialization handshake to point 0 from any point, device reset hold, MR0 to MR7
      - ``reset_at_point1``, ``reset_at_point2``, ``mrs_values``
      - ``cg_phy_row`` (MRS)
-   * - Stale acknowledge of a cut handshake never taken as a grant
-     - ``reset_in_handshake``
+   * - Stale acknowledge of a cut handshake never taken as a grant, and no request while it is high
+     - ``reset_in_handshake``, ``review_reset_at_ack0``, ``review_reset_at_ack2``
      - ``cg_fpu_reset.cp_state.init_clock``, ``sr_clock``
    * - Reset in every sequencer state, then a write and a read checked
      - ``cover_reset_states``, ``reset_in_srx``
@@ -246,8 +246,8 @@ Frequency switch and power states
    * - Switch sequence, every pair of points, same-point reload
      - ``switch_all_pairs``, ``cover_switch_pairs``, ``switch_new_table``
      - ``cg_fpu_switch``
-   * - Drain with refresh running, debt paid before PREA and SRE
-     - ``switch_with_debt``, ``cover_switch_pairs``
+   * - Drain with refresh running, debt paid before PREA and SRE, no tick from the completing cycle
+     - ``switch_with_debt``, ``cover_switch_pairs``, ``review_switch_debt``
      - ``cg_fpu_switch`` (owed)
    * - Port frozen between units, partial bursts kept, R and B flowing
      - ``switch_long_burst``, ``switch_copy_engine``
