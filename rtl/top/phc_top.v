@@ -102,8 +102,10 @@ module phc_top (
       .phc_rst_live (phc_top_rst_live)
   );
 
+  // the acknowledge resets high, so a request after reset waits until it is seen low
   phc_sync #(
-      .WIDTH(2)
+      .WIDTH      (2),
+      .RESET_VALUE(2'b01)
   ) u_sync (
       .clk         (clk),
       .rst_n       (phc_top_rst_n),
@@ -496,10 +498,8 @@ module phc_top (
           .phc_fpu_ref_restart    (phc_fpu_ref_restart),
           .phc_temp_hot           (phc_top_temp_hot),
           .phc_btt_bank_open      (phc_btt_bank_open),
-          .phc_btt_pre_ok         (phc_btt_pre_ok),
           .phc_btt_refpb_ok       (phc_btt_refpb_ok),
           .phc_btt_bank_refreshing(phc_btt_bank_refreshing),
-          .phc_btt_prea_ok        (phc_btt_prea_ok[pc]),
           .phc_btt_refab_ok       (phc_btt_refab_ok),
           .phc_sch_bank_busy      (phc_sch_bank_busy),
           .phc_sch_ref_grant      (phc_sch_ref_grant),
