@@ -178,6 +178,8 @@ module phc_tb_top;
   int checks_failed;
   int stall_cycles;
   bit finishing;
+  bit stop_at_fail;
+  bit errors_counted;
   bit generator_stop;
   bit generator_running;
   longint test_start;
@@ -226,6 +228,12 @@ module phc_tb_top;
         fail($sformatf("test exceeded %0d cycles", TEST_CYCLE_LIMIT));
         finish_test();
       end
+
+      // Planted-fault runs end at the first counted failure. The counts never fall, so the verdict
+      // is the one the whole run would give.
+      if (stop_at_fail && errors_counted &&
+          sb.failed + checks_failed + int'(phc_dev_pkg::error_count) != 0)
+        finish_test();
     end
   endtask
 
@@ -1097,6 +1105,8 @@ module phc_tb_top;
   initial begin
     rst_n = 1'b1;
     temp_hot = 1'b0;
+    stop_at_fail = $test$plusargs("STOP_AT_FAIL");
+    errors_counted = 1'b0;
     #1;
     rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
@@ -1117,6 +1127,7 @@ module phc_tb_top;
     #1;
     phc_dev_pkg::error_log_clear();
     message_count = 0;
+    errors_counted = 1'b1;
 
     #($urandom_range(40_000, 20_000));
     rst_n = 1'b1;
