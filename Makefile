@@ -4,6 +4,8 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 # optimisation of the testbench build, lowered for the planted-fault builds
+# The slow files also get -g0, which is the default. It keeps their precompiled header's command apart
+# from the fast one's, because ccache would otherwise hand one header's output to both.
 VL_OPT ?=
 TB_BIN := $(BUILD)/dv/obj/phc_tb
 COV_BIN := $(BUILD)/cov/obj/phc_tb
@@ -44,7 +46,7 @@ define tb_build
 	  --top-module phc_tb_top -Mdir $(1) -o phc_tb > $(1)/build.log 2>&1 \
 	  || (tail -40 $(1)/build.log; exit 1)
 	$(MAKE) -C $(1) -f Vphc_tb_top.mk -f $(CURDIR)/scripts/tb_build.mk -j $(JOBS) \
-	  $(if $(VL_OPT),OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)) \
+	  $(if $(VL_OPT),OPT_FAST=$(VL_OPT) OPT_SLOW="$(VL_OPT) -g0" OPT_GLOBAL=$(VL_OPT)) \
 	  >> $(1)/build.log 2>&1 || (tail -40 $(1)/build.log; exit 1)
 endef
 

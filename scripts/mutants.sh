@@ -9,6 +9,21 @@ units="${*:-}"
 root=$(pwd)
 mkdir -p "$out"
 
+# Every copy compiles through one shared ccache, so a copy rebuilds only the few Verilator output
+# files that its fault changes. The cache sits in the build folder because CI runs with an empty HOME.
+command -v ccache > /dev/null || { echo "mutants: ccache is required and was not found"; exit 1; }
+export OBJCACHE=ccache CCACHE_DIR="$out/ccache"
+
+# untouched tree first, to fill the cache before the copies build in parallel
+base="$out/base"
+rm -rf "$base"; mkdir -p "$base"
+cp -r "$root/rtl" "$root/dv" "$root/scripts" "$root/sw" "$root/Makefile" "$base/"
+(cd "$base" && make -s tb BUILD="$base/build" JOBS="$jobs" VL_OPT=-O0 > "$base/build.log" 2>&1) \
+  || { tail -40 "$base/build.log"; echo "mutants: the untouched tree does not build"; exit 1; }
+(cd "$base" && make -s unit-btt BUILD="$base/build" JOBS="$jobs" VL_OPT=-O0 > "$base/unit.log" 2>&1) \
+  || { tail -40 "$base/unit.log"; echo "mutants: the untouched tree fails its unit test"; exit 1; }
+rm -rf "$base/build/dv/obj" "$base/build/btt/obj"
+
 one() {
   local id=$1 unit=$2 test=$3 root=$4 out=$5 table=$6
   local copy="$out/m$id"
@@ -33,7 +48,7 @@ one() {
     (cd "$copy" && make -s tb BUILD="$copy/build" JOBS=2 VL_OPT=-O0 > "$copy/build.log" 2>&1) \
       || { echo "$id build-error"; return; }
     timeout 1200 "$copy/build/dv/obj/phc_tb" +TEST="$name" +SEED="$seed" +verilator+rand+reset+2 \
-      +verilator+seed+"$seed" > "$copy/run.log" 2>&1
+      +verilator+seed+"$seed" +STOP_AT_FAIL > "$copy/run.log" 2>&1
     local rc=$?
     [ $rc -eq 124 ] && { echo "$id time-out"; return; }
   fi
