@@ -51,7 +51,7 @@ The test command is `make ci`. It runs these stages in turn and prints the wall 
 | `make test` | the tracker unit testbench, then every top-level test list on the coverage build of the testbench, with every bound checker; known issues (`dv/known_issues.list`) are reported and do not fail the stage |
 | `make formal` | every SymbiYosys task under `formal/` |
 | `make coverage` | line and branch coverage of `rtl/` and every cover-point bin, from the data of the `make test` runs |
-| `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each on a copy of the tree |
+| `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each on a copy of the tree and run against its own test, which ends at its first counted failure (`+STOP_AT_FAIL`); the untouched tree is built first and every copy compiles through one ccache in `build/mutants/ccache` |
 
 `.ci/run` installs what is missing and calls `make ci`. `make test-plain` runs the same lists on the faster
 build without coverage. Outside CI, `make model` runs the Murphi models (Debian package rumur), `make synth`
@@ -63,7 +63,7 @@ synthesizes and times the whole block, `make pnr` lays out every unit, and two t
 | `make gate-sim` | Yosys reads the cell functions from the ASAP7 liberty files that synthesis used, flattens them into the netlist and writes a simulation netlist to `build/gate_sim`. Verilator runs one top-level test on it (`GATE_TEST`, `smoke` by default, seed `GATE_SEED`) with the RAM macro's model and without the bound checkers, which name RTL modules. |
 | `make gate-x` | Icarus runs the netlist with the PDK's own Verilog cell models and `dv/gate/phc_gate_x_tb.sv`. Every flop and RAM word starts X, and every payload input is X. Reset is held for 20 cycles and released, and the clock-change handshake is answered. The check fails if any of 20 control outputs (AWREADY, WREADY, ARREADY, BVALID, RVALID, PREADY, PSLVERR, both pseudo-channels' row and column command valids and types, both write-data valids, the device reset, the clock-change request and point) is X or Z at a falling edge from the second clock edge of reset to 1,000 cycles after its release. |
 
-Verilator 5.052 with z3 for `randomize()`, slang, Yosys with `read_slang`, SymbiYosys, eqy, Icarus 13 and the
+Verilator 5.052 with z3 for `randomize()`, ccache, slang, Yosys with `read_slang`, SymbiYosys, eqy, Icarus 13 and the
 OpenROAD flow in `$FLOW_HOME` are used. `NUM_CORES` limits the flow's threads.
 
 ## Random traffic
