@@ -18,10 +18,12 @@ export OBJCACHE=ccache CCACHE_DIR="$out/ccache"
 base="$out/base"
 rm -rf "$base"; mkdir -p "$base"
 cp -r "$root/rtl" "$root/dv" "$root/scripts" "$root/sw" "$root/Makefile" "$base/"
-(cd "$base" && make -s tb BUILD="$base/build" JOBS="$jobs" VL_OPT=-O0 > "$base/build.log" 2>&1) \
-  || { tail -40 "$base/build.log"; echo "mutants: the untouched tree does not build"; exit 1; }
-(cd "$base" && make -s unit-btt BUILD="$base/build" JOBS="$jobs" VL_OPT=-O0 > "$base/unit.log" 2>&1) \
-  || { tail -40 "$base/unit.log"; echo "mutants: the untouched tree fails its unit test"; exit 1; }
+(cd "$base" && make -s tb BUILD="$base/build" JOBS="$jobs" VL_OPT=-O0 > "$base/build.log" 2>&1) &
+tb_pid=$!
+(cd "$base" && make -s unit-btt BUILD="$base/build" JOBS=2 VL_OPT=-O0 > "$base/unit.log" 2>&1)
+unit_rc=$?
+wait $tb_pid || { tail -40 "$base/build.log"; echo "mutants: the untouched tree does not build"; exit 1; }
+[ $unit_rc -eq 0 ] || { tail -40 "$base/unit.log"; echo "mutants: the untouched tree fails its unit test"; exit 1; }
 rm -rf "$base/build/dv/obj" "$base/build/btt/obj"
 
 one() {
