@@ -207,8 +207,12 @@ while layout is incomplete.
   the fast corner, which the hold repair did not reach, and in the power unit 4,028 of 8,837 cells are hold
   and timing repair buffers. How the launching side's clock latency enters the minimum input delay is still
   to be decided in the constraints.
-- CI takes about 61 minutes against its aim of thirty, on an 8-core machine that was also running a layout.
-  The 30 planted faults take 47 minutes of it, because each builds the whole testbench.
+- CI took about 61 minutes against its aim of thirty in the run above, on an 8-core machine that was also
+  running a layout, and the 30 planted faults took 47 minutes of it. That run predates the shared compiler
+  cache of the planted-fault copies, and no full run has been timed since. A copy now recompiles only the
+  Verilator output that its fault changes, unless the fault changes the variables that Verilator makes for a
+  module (planted fault 3 does), which changes the shared header and so every object. Verilator still
+  converts the whole testbench for every copy, about 70 s of one core each.
 - The design has about 24,100 flops against the architecture's budget of about 17,000, and the two
   schedulers are two thirds of the cells. The 64-entry collapsing read queues are the main cost.
 - The wait bound of the oldest read and write past the age cap (specification, Scheduling) counts one
