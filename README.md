@@ -51,7 +51,7 @@ The test command is `make ci`. It runs these stages in turn and prints the wall 
 | `make test` | the tracker unit testbench and the device-model self-test, then every top-level test list on the coverage build of the testbench, with every bound checker; known issues (`dv/known_issues.list`) are reported and do not fail the stage |
 | `make formal` | every SymbiYosys task under `formal/` |
 | `make coverage` | line and branch coverage of `rtl/` and every cover-point bin, from the data of the `make test` runs |
-| `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each on a copy of the tree |
+| `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each on a copy of the tree and run against its own test, which ends at its first counted failure (`+STOP_AT_FAIL`); the untouched tree is built first and every copy compiles through one ccache in `build/mutants/ccache` |
 
 `.ci/run` installs the Debian packages of the tools it finds missing (make, g++, Python, Verilator, z3,
 Yosys, coreutils), stops if slang is missing and calls `make ci`. SymbiYosys, eqy and the `read_slang` plugin of Yosys
@@ -65,7 +65,7 @@ synthesizes and times the whole block, `make pnr` lays out every unit, and two t
 | `make gate-sim` | Yosys reads the cell functions from the ASAP7 liberty files that synthesis used, flattens them into the netlist and writes a simulation netlist to `build/gate_sim`. Verilator runs one top-level test on it (`GATE_TEST`, `smoke` by default, seed `GATE_SEED`) with the RAM macro's model and without the bound checkers, which name RTL modules. |
 | `make gate-x` | Icarus runs the netlist with the PDK's own Verilog cell models and `dv/gate/phc_gate_x_tb.sv`. Every flop and RAM word starts X, and every payload input is X. Reset is held for 20 cycles and released, and the clock-change handshake is answered. The check fails if any of 20 control outputs (AWREADY, WREADY, ARREADY, BVALID, RVALID, PREADY, PSLVERR, both pseudo-channels' row and column command valids and types, both write-data valids, the device reset, the clock-change request and point) is X or Z at a falling edge from the second clock edge of reset to 1,000 cycles after its release. |
 
-Verilator 5.052 with z3 for `randomize()`, slang, Yosys with `read_slang`, SymbiYosys, eqy, Icarus 13 and the
+Verilator 5.052 with z3 for `randomize()`, ccache, slang, Yosys with `read_slang`, SymbiYosys, eqy, Icarus 13 and the
 OpenROAD flow in `$FLOW_HOME` are used. `NUM_CORES` limits the flow's threads.
 
 ## Random traffic
@@ -211,8 +211,12 @@ while layout is incomplete.
   the fast corner, which the hold repair did not reach, and in the power unit 4,028 of 8,837 cells are hold
   and timing repair buffers. How the launching side's clock latency enters the minimum input delay is still
   to be decided in the constraints.
-- CI takes about 61 minutes against its aim of thirty, on an 8-core machine that was also running a layout.
-  The 30 planted faults take 47 minutes of it, because each builds the whole testbench.
+- CI took about 61 minutes against its aim of thirty in the run above, on an 8-core machine that was also
+  running a layout, and the 30 planted faults took 47 minutes of it. That run predates the shared compiler
+  cache of the planted-fault copies, and no full run has been timed since. A copy now recompiles only the
+  Verilator output that its fault changes, unless the fault changes the variables that Verilator makes for a
+  module (planted fault 3 does), which changes the shared header and so every object. Verilator still
+  converts the whole testbench for every copy, about 70 s of one core each.
 - The design has about 24,100 flops against the budget of about 17,000 in the Prato-HBMC architecture
   (Budgets), and the two schedulers are two thirds of the cells. The 64-entry collapsing read queues are
   the main cost.
