@@ -736,6 +736,76 @@
     $display("write_starve_turnaround: longest linked read %0d cycles, bound %0d", worst, bound);
   endtask
 
+  // write batches that begin on pc after from and before to
+  function automatic int sched_write_batches(int pc, longint from, longint to);
+    int count = 0;
+    bit last_write = 1'b0;
+    foreach (sched_log[i]) begin
+      sched_event_t e = sched_log[i];
+      bit write;
+      if (e.pc != pc || e.kind < SCHED_COL) continue;
+      write = e.kind >= SCHED_COL + int'(PHC_COL_WR);
+      if (write && !last_write && e.cycle > from && e.cycle < to) count++;
+      last_write = write;
+    end
+    return count;
+  endfunction
+
+  // The oldest read misses in bank group 0 while the write queue stays above the high watermark
+  // with writes to that bank group, and younger reads stream to the other bank groups. With a
+  // minimum batch of one, a younger read in another bank group is preferred after each write batch
+  // and could take the only column command of every read batch. Past the age cap the read may see
+  // the rest of the current batch and one write batch, so at most one write batch may begin after
+  // the cap, taken from the AR handshake with 16 cycles of front end.
+  task automatic test_promoted_read_bg_stream();
+    int cap = int'(PHC_CFG_RST_AGE_CAP);
+    int most = 0;
+    backpressure(0, 100);
+    sched_batching(4, 0, 1, cap);
+    for (int i = 0; i < 8; i++) begin
+      int pc = $urandom_range(1);
+      int ba = $urandom_range(3);
+      int row = $urandom_range(32766);
+      int bank = sched_bank(0, ba);
+      longint from;
+      longint issued = SCHED_NONE;
+      int batches;
+      phc_axi_burst read;
+
+      sched_log.delete();
+      sched_log_on = 1'b1;
+      sched_stream_start(1'b1, 8'(i % 4), pc, 0, (ba + 1) % 4, row, 32, 0);
+      repeat (300) @(posedge clk);
+      read = unit_burst(1'b0, 8'd20, mode0_addr(pc, 0, ba, row + 1, $urandom_range(15)));
+      master.queue_read(read);
+      for (int bg = 1; bg < 4; bg++)
+        sched_stream_start(1'b0, 8'(24 + bg), pc, bg, $urandom_range(3), row, 6, 0);
+      repeat (3000) @(posedge clk);
+      sched_stream_end();
+      await(read);
+      wait_idle();
+      sched_log_on = 1'b0;
+
+      foreach (sched_log[j]) begin
+        sched_event_t e = sched_log[j];
+        if (e.pc == pc && e.bank == bank && e.cycle > read.hs_time &&
+            (e.kind == SCHED_COL + int'(PHC_COL_RD) || e.kind == SCHED_COL + int'(PHC_COL_RDA))) begin
+          issued = e.cycle;
+          break;
+        end
+      end
+      from = read.hs_time + 64'(cap) + 16;
+      batches = sched_write_batches(pc, from, issued);
+      if (batches > most) most = batches;
+      check(issued != SCHED_NONE && !read.bad, $sformatf(
+            "promoted_read_bg_stream: %s not read back from bank %0d", read.describe(), bank));
+      check(batches <= 1, $sformatf(
+            "promoted_read_bg_stream: %0d write batches began between cycle %0d and the RD at %0d",
+            batches, from, issued));
+    end
+    $display("promoted_read_bg_stream: at most %0d write batches past the age cap", most);
+  endtask
+
   task automatic test_ref_hot_max_wait();
     int settings[4][2] = '{'{1, 0}, '{1, 1}, '{8, 0}, '{8, 1}};
     phc_dev_pkg::phc_timing_t t = sched_table();
@@ -1854,6 +1924,7 @@
       "promoted_miss": test_promoted_miss();
       "promoted_read_write_stream": test_promoted_read_write_stream();
       "write_starve_turnaround": test_write_starve_turnaround();
+      "promoted_read_bg_stream": test_promoted_read_bg_stream();
       "ref_hot_max_wait": test_ref_hot_max_wait();
       "ref_rounding": test_ref_rounding();
       "idle_first_trfcpb": test_idle_first_trfcpb();
