@@ -163,6 +163,7 @@ module phc_sch (
   // batch state, 1 = writes
   reg phc_sch_batch_q;
   reg [PHC_C_MIN_BATCH_W-1:0] phc_sch_batch_cnt_q;
+  reg phc_sch_promo_done_q;
   reg [PHC_BG_W-1:0] phc_sch_last_bg_q;
   reg [PHC_NUM_BANK-1:0] phc_sch_any_hit_q;
   reg [PHC_NUM_BANK-1:0] phc_sch_other_hit_q;
@@ -564,19 +565,41 @@ module phc_sch (
 
   // batch switching
   wire phc_sch_batch_done = phc_sch_batch_cnt_q >= phc_sch_min_batch;
+
+  // promoted heads that wait on the other queue
+  wire phc_sch_rd_needs_wr = phc_sch_rq_over_q &&
+      (phc_sch_rq_head_link || phc_sch_wq_older_hit_q[phc_sch_rq_head_bank_q]);
+  wire phc_sch_wr_needs_rd = phc_sch_wq_over_q && phc_sch_rq_older_hit_q[phc_sch_wq_head_bank_q];
+
+  // A batch is held for the first promoted head of its own queue until that head issues, and
+  // for a promoted head of the other queue that waits on it. One head per batch, so that a queue
+  // whose every head is past the cap cannot keep the batch.
+  wire phc_sch_rd_pending = phc_sch_rq_over_q && !phc_sch_promo_done_q && !phc_sch_rd_needs_wr;
+  wire phc_sch_wr_pending = phc_sch_wq_over_q && !phc_sch_promo_done_q && !phc_sch_wr_needs_rd;
+  wire phc_sch_rd_hold = phc_sch_rd_pending || phc_sch_wr_needs_rd;
+  wire phc_sch_wr_hold = phc_sch_wr_pending || phc_sch_rd_needs_wr;
+
   wire phc_sch_to_write = phc_sch_wq_head_valid_q &&
       (!phc_sch_rq_head_valid_q || !phc_sch_rq_progress || phc_sch_rq_head_link ||
-       (phc_sch_batch_done && (phc_sch_wq_count_q >= phc_sch_wm_high || phc_sch_wq_over_q)));
+       (phc_sch_batch_done && !phc_sch_rd_hold &&
+        (phc_sch_wq_count_q >= phc_sch_wm_high || phc_sch_wq_over_q || phc_sch_rd_needs_wr)));
   wire phc_sch_to_read = phc_sch_rq_head_valid_q &&
       (!phc_sch_wq_head_valid_q || !phc_sch_wq_progress ||
-       (phc_sch_batch_done && (phc_sch_wq_count_q <= phc_sch_wm_low || phc_sch_rq_over_q)));
+       (phc_sch_batch_done && !phc_sch_wr_hold &&
+        (phc_sch_wq_count_q <= phc_sch_wm_low || phc_sch_rq_over_q || phc_sch_wr_needs_rd)));
   wire phc_sch_switch = phc_sch_batch_q ? phc_sch_to_read : phc_sch_to_write;
+
+  // younger entries of a promoted head's bank take no column, so a column there is the head's
+  wire phc_sch_promo_issue =
+      (phc_sch_promo_rd && phc_sch_rq_col_valid && phc_sch_rq_col_bank == phc_sch_rq_head_bank_q) ||
+      (phc_sch_promo_wr && phc_sch_wq_col_valid && phc_sch_wq_col_bank == phc_sch_wq_head_bank_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phc_sch_now_q <= {TS_W{1'b0}};
       phc_sch_batch_q <= 1'b0;
       phc_sch_batch_cnt_q <= {PHC_C_MIN_BATCH_W{1'b0}};
+      phc_sch_promo_done_q <= 1'b0;
       phc_sch_last_bg_q <= {PHC_BG_W{1'b0}};
       phc_sch_any_hit_q <= {PHC_NUM_BANK{1'b0}};
       phc_sch_other_hit_q <= {PHC_NUM_BANK{1'b0}};
@@ -587,8 +610,10 @@ module phc_sch (
       phc_sch_other_hit_q <= phc_sch_other_hit_d;
       phc_sch_bank_busy_q <= phc_sch_rq_busy_d | phc_sch_wq_busy_d;
       if (phc_sch_col_win) phc_sch_last_bg_q <= phc_sch_col_win_bank[PHC_BANK_W-1-:PHC_BG_W];
+      if (phc_sch_promo_issue) phc_sch_promo_done_q <= 1'b1;
       if (phc_sch_switch) begin
         phc_sch_batch_q <= !phc_sch_batch_q;
+        phc_sch_promo_done_q <= 1'b0;
         phc_sch_batch_cnt_q <= {PHC_C_MIN_BATCH_W{1'b0}};
       end else if (phc_sch_col_win && phc_sch_batch_cnt_q != {PHC_C_MIN_BATCH_W{1'b1}}) begin
         phc_sch_batch_cnt_q <= phc_sch_batch_cnt_q + 1'b1;
