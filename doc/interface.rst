@@ -664,20 +664,29 @@ whose row is open and whose timing allows it, and units in a bank group other th
 command go first. The row command goes to the oldest unit that needs one. The batch turns to writes at the
 high watermark (SCH_WM.HIGH) and back to reads at the low watermark (SCH_WM.LOW), in both cases after at
 least MIN_BATCH column commands. It turns at once when its queue is empty, when none of its units can
-progress by time alone, or when the oldest read waits for a queued write to the same unit.
+progress by time alone, or when the oldest read waits for a queued write to the same unit. A promoted unit
+can hold back the watermark turns (see `Age cap`_).
 
 Age cap
 ~~~~~~~
 
 The age of a queued unit counts the cycles since it entered its queue, at any length of wait. Once the
-oldest unit of a queue has an age of at least SCH_AGE.CAP:
+oldest unit of a queue has an age of at least SCH_AGE.CAP, it is promoted:
 
 * no younger unit of that queue takes a column command to its bank,
 * its precharge waits only for row hits of the other queue that entered before it,
-* the batch turns to its queue after at least MIN_BATCH column commands.
+* a batch of the other queue turns to its queue after at least MIN_BATCH column commands,
+* a batch of its own queue in which no promoted unit has yet taken a column command turns for the other
+  queue's watermark or age cap only after the column command of this unit.
 
-For the precharge rule, of two units that have both waited 4,096 cycles or more, neither counts as having
-entered first.
+A promoted unit waits on the other queue while it is a read linked to a queued write, or while row hits of
+the other queue that entered before it are queued to its bank. While it does, a batch of the other queue
+does not turn for a watermark or an age cap, and a batch of its own queue is not held for it and turns
+after at least MIN_BATCH column commands. The turns at once for an empty queue, a queue that cannot
+progress and a linked oldest read are kept in every case.
+
+For the precharge rule and the wait on the other queue, of two units that have both waited 4,096 cycles or
+more, neither counts as having entered first.
 
 Wait bound
 ~~~~~~~~~~
@@ -706,25 +715,39 @@ from the active table and configuration, the terms are:
 
 The waits are at most
 
-* read: MIN_BATCH × (miss_RD + miss_WR) + tRTW + WL + 2 + tWTR_L + 32 × (tCCD_L + tCCD_S) + miss_RD +
-  exit + 4 + n × claim,
-* write: MIN_BATCH × (miss_RD + miss_WR) + tRTW + WL + 2 + tWTR_L + 64 × (tCCD_L + tCCD_S) + miss_WR +
-  exit + 4 + n × claim,
+* read: (MIN_BATCH + 1) × (miss_RD + miss_WR) + tRTW + WL + 2 + tWTR_L + 32 × (tCCD_L + tCCD_S) +
+  miss_RD + exit + 5 + n × claim,
+* write: (MIN_BATCH + 1) × (miss_RD + miss_WR) + tRTW + WL + 2 + tWTR_L + 64 × (tCCD_L + tCCD_S) +
+  miss_WR + exit + 5 + n × claim,
 
 where n is the number of REFab and REFpb commands issued during the wait plus two, one for a refresh
-running at its start and one for a claim still running at its end. The terms are, in order: the rest of a batch of its own queue and one batch of the other queue,
-with one row miss per column, both turnarounds, the row hits of the other queue that entered first (one
-full queue of them to one bank, each of which may follow a younger column command in another bank group),
-the unit's own row miss, one power-down exit, four cycles of registered decisions, and each refresh with
-its claim and forced close. In continuous mode several refreshes can follow each other during one wait.
+running at its start and one for a claim still running at its end. For a read that is linked to a queued
+write when its wait starts, 32 × miss_WR takes the place of 32 × (tCCD_L + tCCD_S). The bound holds for
+every MIN_BATCH from 0 to 63 and for all traffic.
 
-The bound counts one batch of the other queue. It holds when at most MIN_BATCH units of the other queue
-that entered first hit the unit's bank, and when its own batch, once it has turned back, lasts until the
-unit's column command. Traffic that breaks either condition, for example a steady stream of younger units
-of its own queue to other banks while the other queue stays at its high watermark, can turn the batch
-again first, and each further pair of batches adds MIN_BATCH × (miss_RD + miss_WR) and both turnarounds.
-With MIN_BATCH below 2 a younger unit in another bank group can take every column command of a batch, and
-no bound is given.
+The terms are, in order: the rest of a batch of its own queue and one batch of the other queue, each of at
+most MIN_BATCH + 1 column commands with one row miss per column, both turnarounds, the units of the other
+queue that the unit waits on, the unit's own row miss, one power-down exit, five cycles of registered
+decisions, and each refresh with its claim and forced close. In continuous mode several refreshes can
+follow each other during one wait.
+
+The derivation is given for a read and holds for a write with the queues exchanged. If a read batch is
+current when the wait starts, the read takes its column command in that batch, or the batch turns after
+at most max(MIN_BATCH, 1) column commands. The batch turns before the read only if it has already issued a
+promoted read, in which case the read, being promoted, issues after one row miss unless the batch turns
+first, or if the read waits on writes, in which case nothing holds the batch past MIN_BATCH. The write
+batch that follows turns back once it has MIN_BATCH column commands, its own first promoted write has
+issued and the read no longer waits on writes. That is at most MIN_BATCH + 1 column commands plus the
+writes that the read waits on, which are the row hits to its bank that entered before it (at most one
+write queue, each after at most one younger write in another bank group), or for a linked read the linked
+write and the writes queued ahead of it (at most one write queue, each one row miss, because every write
+head past the cap is promoted in turn while the batch is kept). New writes enter after the read and add
+to neither. The read batch after it holds the read until its column command, because in a read batch no
+write row is activated while the read needs a row command, so the read cannot come to wait on writes
+again. The read therefore sees at most one write batch. A refresh claim and a hold of the power unit end
+without any column command of the batch, and the turns at once remain, so a held batch never waits for
+the units that the promoted unit itself waits on. Two promoted units never wait on each other's queue,
+because each waits only for units that entered before it.
 
 
 Refresh

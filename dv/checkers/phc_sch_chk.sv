@@ -44,6 +44,7 @@ module phc_sch_chk (
     phc_sch_wq_count_q,
     phc_sch_rq_over_q,
     phc_sch_wq_over_q,
+    phc_sch_rq_head_link,
     phc_fpu_cfg,
     phc_fpu_tbl,
     phc_rrp_irf_ready,
@@ -106,6 +107,7 @@ module phc_sch_chk (
   input logic [PHC_WSLOT_W:0] phc_sch_wq_count_q;
   input logic phc_sch_rq_over_q;
   input logic phc_sch_wq_over_q;
+  input logic phc_sch_rq_head_link;
   // only the scheduler fields are read here
   /* verilator lint_off UNUSEDSIGNAL */
   input logic [PHC_CFG_W-1:0] phc_fpu_cfg;
@@ -327,6 +329,7 @@ module phc_sch_chk (
   int phc_chk_batches;
   int phc_chk_hit;
   int phc_chk_rd_base;
+  int phc_chk_rd_linked_base;
   int phc_chk_wr_base;
   always_comb begin
     phc_chk_wl = phc_chk_field(PHC_T_WL_LSB, PHC_T_WL_W);
@@ -350,12 +353,13 @@ module phc_sch_chk (
            PHC_T_RFCAB_LSB, PHC_T_RFCAB_W) : phc_chk_field(PHC_T_RFCPB_LSB, PHC_T_RFCPB_W));
     phc_chk_pd_exit = phc_chk_field(PHC_T_PD_LSB, PHC_T_PD_W) +
         phc_chk_field(PHC_T_XP_LSB, PHC_T_XP_W) + 4;
-    phc_chk_batches = phc_chk_min_batch * (phc_chk_miss_rd + phc_chk_miss_wr) +
+    phc_chk_batches = (phc_chk_min_batch + 1) * (phc_chk_miss_rd + phc_chk_miss_wr) +
         phc_chk_field(PHC_T_RTW_LSB, PHC_T_RTW_W) + phc_chk_wl + 2 +
-        phc_chk_field(PHC_T_WTRL_LSB, PHC_T_WTRL_W) + phc_chk_pd_exit + 4;
+        phc_chk_field(PHC_T_WTRL_LSB, PHC_T_WTRL_W) + phc_chk_pd_exit + 5;
     phc_chk_hit = phc_chk_field(PHC_T_CCDL_LSB, PHC_T_CCDL_W) +
         phc_chk_field(PHC_T_CCDS_LSB, PHC_T_CCDS_W);
     phc_chk_rd_base = phc_chk_batches + PHC_WQ_DEPTH * phc_chk_hit + phc_chk_miss_rd;
+    phc_chk_rd_linked_base = phc_chk_batches + PHC_WQ_DEPTH * phc_chk_miss_wr + phc_chk_miss_rd;
     phc_chk_wr_base = phc_chk_batches + PHC_RQ_DEPTH * phc_chk_hit + phc_chk_miss_wr;
   end
 
@@ -366,6 +370,7 @@ module phc_sch_chk (
       (phc_sch_row_type == PHC_ROW_REFAB || phc_sch_row_type == PHC_ROW_REFPB);
   int phc_chk_rd_over_cycles_q;
   int phc_chk_rd_claims_q;
+  logic phc_chk_rd_linked_q;
   int phc_chk_wr_over_cycles_q;
   int phc_chk_wr_claims_q;
   logic [PHC_RSLOT_W-1:0] phc_chk_rd_slot_q;
@@ -377,6 +382,7 @@ module phc_sch_chk (
     if (!rst_n) begin
       phc_chk_rd_over_cycles_q <= 0;
       phc_chk_rd_claims_q <= 0;
+      phc_chk_rd_linked_q <= 1'b0;
       phc_chk_wr_over_cycles_q <= 0;
       phc_chk_wr_claims_q <= 0;
       phc_chk_rd_slot_q <= '0;
@@ -387,8 +393,10 @@ module phc_sch_chk (
       if (!phc_chk_rd_over || phc_chk_rq_head_slot != phc_chk_rd_slot_q) begin
         phc_chk_rd_over_cycles_q <= 0;
         phc_chk_rd_claims_q <= 2;
+        phc_chk_rd_linked_q <= phc_chk_rd_over && phc_sch_rq_head_link;
       end else begin
         if (phc_rrp_irf_ready) phc_chk_rd_over_cycles_q <= phc_chk_rd_over_cycles_q + 1;
+        if (phc_sch_rq_head_link) phc_chk_rd_linked_q <= 1'b1;
         if (phc_chk_ref_now) phc_chk_rd_claims_q <= phc_chk_rd_claims_q + 1;
       end
       if (!phc_chk_wr_over || phc_chk_wq_head_slot != phc_chk_wr_slot_q) begin
@@ -401,15 +409,20 @@ module phc_sch_chk (
     end
   end
 
+  // a read linked to a queued write also waits for the writes queued ahead of that write
+  int phc_chk_rd_bound;
+  assign phc_chk_rd_bound = (phc_chk_rd_linked_q ? phc_chk_rd_linked_base : phc_chk_rd_base) +
+      phc_chk_rd_claims_q * phc_chk_claim;
+
   a_read_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_chk_rd_over_cycles_q <= phc_chk_rd_base + phc_chk_rd_claims_q * phc_chk_claim)
+    phc_chk_rd_over_cycles_q <= phc_chk_rd_bound)
   else
     $error(
         "read slot %0d waited %0d cycles past the age cap, bound %0d with %0d claims of %0d",
         phc_chk_rq_head_slot,
         phc_chk_rd_over_cycles_q,
-        phc_chk_rd_base + phc_chk_rd_claims_q * phc_chk_claim,
+        phc_chk_rd_bound,
         phc_chk_rd_claims_q,
         phc_chk_claim
     );
@@ -429,8 +442,7 @@ module phc_sch_chk (
   // longest waits and least slack, for the test logs
   int phc_chk_rd_slack;
   int phc_chk_wr_slack;
-  assign phc_chk_rd_slack = phc_chk_rd_base + phc_chk_rd_claims_q * phc_chk_claim -
-      phc_chk_rd_over_cycles_q;
+  assign phc_chk_rd_slack = phc_chk_rd_bound - phc_chk_rd_over_cycles_q;
   assign phc_chk_wr_slack = phc_chk_wr_base + phc_chk_wr_claims_q * phc_chk_claim -
       phc_chk_wr_over_cycles_q;
   int phc_chk_rd_longest;
