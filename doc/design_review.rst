@@ -253,3 +253,14 @@ recorded here in the same form.
        progress bound adds the same.
      - ``pd_hold_debt_bound`` at the largest tPD the constraint allows, with the temperature flag high
      - passes
+   * - D9
+     - A batch turned for the other queue's watermark or age cap once it had MIN_BATCH column commands,
+       whether or not its own promoted head had issued. With MIN_BATCH 1, a write queue held at its high
+       watermark and younger reads streaming to other bank groups, a younger read took the only column
+       command of every read batch, and the promoted read waited for 65 to 176 write batches.
+     - high
+     - A batch is held for its first promoted head until that head issues, and a batch is kept while the
+       other queue's promoted head is a linked read or waits for older row hits of the batch's queue. The
+       wait bound counts MIN_BATCH + 1 columns in each batch and holds for every MIN_BATCH.
+     - ``promoted_read_bg_stream``; the wait-bound assertions of the scheduler checker
+     - passes

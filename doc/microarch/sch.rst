@@ -55,6 +55,15 @@ waits for the minimum batch. The batch also switches at once when its queue is e
 progress by time alone (every entry waits on a link, a claim or a row command of the other queue), or when
 the oldest read is linked to a queued write.
 
+Two holds keep a promoted head from being passed over. A batch keeps its first promoted head until that
+head issues, and ``phc_sch_promo_done_q`` records that it has, so the next promoted head of the same queue
+does not hold the batch again. A batch of the other queue is kept while the promoted head waits on it
+(``phc_sch_rd_needs_wr``, ``phc_sch_wr_needs_rd``), that is while the head is a linked read or while the
+other queue holds row hits to its bank that entered before it. Such a head does not hold its own batch,
+which instead turns after its minimum. The switch decision reads only registered queue outputs and the
+registered flag, and the flag is set from the queue's own column pick, so the pick gains no path. A column
+to the promoted head's bank is the head's, because younger entries of that bank are masked.
+
 Write data
 ----------
 
@@ -110,8 +119,5 @@ Known limits
 One insert per cycle is accepted, and the bound checker asserts that a read unit and a write unit never
 arrive together. The front end alternates between its read and write paths to keep this.
 
-A batch turns for the other queue's age cap or watermark as soon as it has its minimum of column commands,
-whether or not its own promoted head has issued. The wait bound of the specification therefore counts one
-batch of the other queue. By reasoning, it can be exceeded when the other queue holds more older hits to
-the promoted head's bank than MIN_BATCH, or when younger entries of the batch in other banks reach the
-minimum first. No test builds either case yet.
+A batch held for a promoted read also waits while the issued-read FIFO is full, as it does before its
+minimum, so a stalled AXI R channel holds back writes as well.

@@ -211,13 +211,11 @@ while layout is incomplete.
   The 30 planted faults take 47 minutes of it, because each builds the whole testbench.
 - The design has about 24,100 flops against the architecture's budget of about 17,000, and the two
   schedulers are two thirds of the cells. The 64-entry collapsing read queues are the main cost.
-- The wait bound of the oldest read and write past the age cap (specification, Scheduling) counts one
-  batch of the other queue. A batch turns for the other queue's cap or watermark once it reaches MIN_BATCH,
-  even if its own promoted head has not issued, so more row hits of the other queue to the head's bank than
-  MIN_BATCH, or younger entries in other banks that use up the minimum first, can make the wait longer. With
-  MIN_BATCH below 2 the specification gives no bound, and adversarial traffic could starve a promoted head.
-  This was found by reasoning. A directed test of it did not reproduce a long wait (304 cycles) and is not
-  in the lists.
+- The wait bound past the age cap (specification, Scheduling) is derived by reasoning and asserted by the
+  scheduler checker in every test, but it is not proved. For a read linked to a queued write it counts the
+  whole write queue as row misses, which is far above any wait seen.
+- A batch held for a promoted read also waits while the issued-read FIFO is full, so an AXI master that
+  stops taking R beats holds back writes too, as it already did before the minimum batch.
 - The refresh proofs hold at small sizes only (REFWAIT up to 3, tRFCab up to 7, tREFI up to 60 cycles, tRRD_S
   up to 3) by k-induction at depth 8, and they leave out the power unit's hold. The power-down term of the
   debt-bound register constraints is checked in simulation only (`pd_hold_debt_bound` and the refresh
