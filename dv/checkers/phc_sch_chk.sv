@@ -415,8 +415,7 @@ module phc_sch_chk (
       phc_chk_rd_claims_q * phc_chk_claim;
 
   a_read_wait :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    phc_chk_rd_over_cycles_q <= phc_chk_rd_bound)
+  assert property (@(posedge clk) disable iff (!rst_n) phc_chk_rd_over_cycles_q <= phc_chk_rd_bound)
   else
     $error(
         "read slot %0d waited %0d cycles past the age cap, bound %0d with %0d claims of %0d",

@@ -753,15 +753,14 @@
 
   // The oldest read misses in bank group 0 while the write queue stays above the high watermark
   // with writes to that bank group, and younger reads stream to the other bank groups. With a
-  // minimum batch of one, a younger read in another bank group is preferred after each write batch
-  // and could take the only column command of every read batch. Past the age cap the read may see
-  // the rest of the current batch and one write batch, so at most one write batch may begin after
-  // the cap, taken from the AR handshake with 16 cycles of front end.
+  // minimum batch of one or zero, a younger read in another bank group is preferred after each
+  // write batch and could take every column command of a read batch. Past the age cap the read may
+  // see the rest of the current batch and one write batch, so at most one write batch may begin
+  // after the cap, taken from the AR handshake with 16 cycles of front end.
   task automatic test_promoted_read_bg_stream();
     int cap = int'(PHC_CFG_RST_AGE_CAP);
     int most = 0;
     backpressure(0, 100);
-    sched_batching(4, 0, 1, cap);
     for (int i = 0; i < 8; i++) begin
       int pc = $urandom_range(1);
       int ba = $urandom_range(3);
@@ -772,6 +771,7 @@
       int batches;
       phc_axi_burst read;
 
+      if (i % 4 == 0) sched_batching(4, 0, (i < 4) ? 1 : 0, cap);
       sched_log.delete();
       sched_log_on = 1'b1;
       sched_stream_start(1'b1, 8'(i % 4), pc, 0, (ba + 1) % 4, row, 32, 0);
