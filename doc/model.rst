@@ -125,7 +125,9 @@ otherwise an ACT for the other queue when no entry of the batch needs a row comm
 waits only for older hits of the other queue. Flags are set and cleared one cycle after the command, from
 the registered command. An inserted entry takes its flag from the bank state after that cycle's commands
 and is linked to the youngest matching write still queued after that cycle's issue. The batch switches on
-the watermarks, the age cap, a linked read at the head, and a queue that cannot progress by time alone.
+the watermarks, the age cap, a linked read at the head, and a queue that cannot progress by time alone. A
+batch is held for its first promoted head until that head issues, and for a promoted head of the other
+queue that is linked or waits for older hits of the batch's queue.
 
 The timing values are tRCD 2, tRAS 2 and tRP 1. Back-to-back column commands are allowed, RDA and WRA close
 the bank at once, and read data is complete in the cycle after the issue. The age cap is 2, the
@@ -214,6 +216,13 @@ in the last column must reproduce it at the top level.
        write's row again. A write arriving as each write issues starves the read for good.
      - ``promoted_read_write_stream``: one read behind single writes to another row of its bank, low
        watermark 1, minimum batch 1, read wait under the age cap plus one batch
+   * - 6
+     - A batch turns for the other queue's watermark or age cap once it has its minimum, without the holds
+       for promoted heads, at a minimum batch of 0.
+     - The read head passes the age cap and the batches turn before it issues, so it waits past the
+       model's bound of 16 cycles.
+     - ``promoted_read_bg_stream``: one read miss with younger reads in other bank groups and the write
+       queue above its high watermark, minimum batch 1 and 0, at most one write batch past the age cap
 
 Case 4 holds for the plan as written, because a hit flag is set one cycle after its ACT and the row pick
 reads the flags. tRAS must therefore be at least 2, which every timing table of the reference device meets
@@ -240,4 +249,6 @@ Results
      - no error
 
 Run times include generating and compiling the verifier and were measured with ``make model`` on 8
-threads of a 2.0 GHz Xeon, using Rumur v2025.02.02 and GCC 12.4.
+threads of a 2.0 GHz Xeon, using Rumur v2025.02.02 and GCC 12.4. The table is for the model before the
+batch holds. With the holds, ``make model`` passes with 190,097 pipeline states at a minimum batch of 1, and
+a copy of the pipeline model at a minimum batch of 0, run by hand, passes with 185,536 states.

@@ -78,6 +78,7 @@ var
 
   batch_write: boolean;
   batch_count: 0..MIN_BATCH;
+  promo_done: boolean;
 
   -- return path ordering table, one entry per reorder-buffer slot
   order: array[rslot_t] of order_entry_t;
@@ -178,6 +179,7 @@ ruleset kind: input_t; in_row: row_t; in_id: id_t; r_ready: boolean; grant: rslo
     hits: 0..RQ_DEPTH+WQ_DEPTH+1;
     rq_progress: boolean; wq_progress: boolean; to_write: boolean; to_read: boolean;
     batch_done: boolean;
+    read_needs_write: boolean; write_needs_read: boolean; read_hold: boolean; write_hold: boolean;
     n: 0..RQ_DEPTH+WQ_DEPTH;
   begin
     -- tracker readiness, registered
@@ -278,12 +280,22 @@ ruleset kind: input_t; in_row: row_t; in_id: id_t; r_ready: boolean; grant: rslo
     batch_done := batch_count >= MIN_BATCH;
     rq_progress := exists i: rpos_t do i < rq_count & !read_blocked(i, promo_read, older_write_hit) endexists;
     wq_progress := exists j: wpos_t do j < wq_count & !write_blocked(j, promo_write, older_read_hit) endexists;
+    -- a batch keeps its first promoted head, and a promoted head that waits on it
+    read_needs_write := rq_count > 0 & rq[0].age >= AGE_CAP
+                      & (rq[0].link != WQ_DEPTH | older_write_hit);
+    write_needs_read := wq_count > 0 & wq[0].age >= AGE_CAP & older_read_hit;
+    read_hold := (rq_count > 0 & rq[0].age >= AGE_CAP & !promo_done & !read_needs_write)
+               | write_needs_read;
+    write_hold := (wq_count > 0 & wq[0].age >= AGE_CAP & !promo_done & !write_needs_read)
+                | read_needs_write;
     to_write := wq_count > 0
               & (rq_count = 0 | !rq_progress | rq[0].link != WQ_DEPTH
-                 | (batch_done & (wq_count >= WM_HIGH | wq[0].age >= AGE_CAP)));
+                 | (batch_done & !read_hold
+                    & (wq_count >= WM_HIGH | wq[0].age >= AGE_CAP | read_needs_write)));
     to_read := rq_count > 0
              & (wq_count = 0 | !wq_progress
-                | (batch_done & (wq_count <= WM_LOW | rq[0].age >= AGE_CAP)));
+                | (batch_done & !write_hold
+                   & (wq_count <= WM_LOW | rq[0].age >= AGE_CAP | write_needs_read)));
 
     -- return path grant, from the registered table
     sent_has_next := false;
@@ -469,8 +481,10 @@ ruleset kind: input_t; in_row: row_t; in_id: id_t; r_ready: boolean; grant: rslo
     if (batch_write & to_read) | (!batch_write & to_write) then
       batch_write := !batch_write;
       batch_count := 0;
-    elsif col_valid & batch_count < MIN_BATCH then
-      batch_count := batch_count + 1;
+      promo_done := false;
+    else
+      if col_valid & col_pos = 0 & (promo_read | promo_write) then promo_done := true; endif;
+      if col_valid & batch_count < MIN_BATCH then batch_count := batch_count + 1; endif;
     endif;
   endrule;
 endruleset;
@@ -495,6 +509,7 @@ begin
   other_hit_q := false;
   batch_write := false;
   batch_count := 0;
+  promo_done := false;
   for s: rslot_t do
     undefine order[s];
     order[s].allocated := false;
