@@ -101,7 +101,7 @@ Peak is one 512-bit R beat per cycle.
 | per-bank refresh cost on random reads, against refresh off | at most 3% | 0.6% | `make test` (perf_refresh_cost) |
 | p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 66 cycles | `make test` (perf_latency) |
 | the same with all-bank refresh | reported only | 108 cycles | `make test` (perf_latency) |
-| top-level test runs on fixed seeds, with the tracker unit testbench | all pass | 88 of 88 | `make test` |
+| top-level test runs on fixed seeds, with the tracker unit testbench | all pass | 90 of 90 on the plain build (`make test-plain`); the coverage build was not rerun after the scheduler's batch holds | `make test` |
 | refresh engine proofs: debt bound, forced-close progress, claim implies a permitted REF, per mode | proved | all pass, k-induction at depth 8 | `make formal` |
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
