@@ -103,7 +103,7 @@ Peak is one 512-bit R beat per cycle.
 | per-bank refresh cost on random reads, against refresh off | at most 3% | 0.6% | `make test` (perf_refresh_cost) |
 | p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 66 cycles | `make test` (perf_latency) |
 | the same with all-bank refresh | reported only | 108 cycles | `make test` (perf_latency) |
-| top-level test runs on fixed seeds, and the tracker unit testbench | all pass | 88 of 88 runs, and the unit testbench's 187 checks | `make test` |
+| top-level test runs on fixed seeds, with the tracker unit testbench | all pass | 90 of 90 on the plain build (`make test-plain`); the coverage build was not rerun after the scheduler's batch holds | `make test` |
 | refresh engine proofs: debt bound, forced-close progress, claim implies a permitted REF, per mode | proved | all pass, k-induction at depth 8 | `make formal` |
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
@@ -220,20 +220,11 @@ while layout is incomplete.
 - The design has about 24,100 flops against the budget of about 17,000 in the Prato-HBMC architecture
   (Budgets), and the two schedulers are two thirds of the cells. The 64-entry collapsing read queues are
   the main cost.
-- The wait bound of the oldest read and write past the age cap (specification, Scheduling) counts one
-  batch of the other queue. A batch turns for the other queue's cap or watermark once it reaches MIN_BATCH,
-  even if its own promoted head has not issued. The tests of `dv/tests_starve.list` show this at the ports.
-  Younger units of the head's own queue in other bank groups take every batch of one, so a promoted read
-  (`starve_read_min1`) or write (`starve_write_min1`) is still waiting 20,000 cycles past the cap. With
-  MIN_BATCH 0 and the write queue at the high watermark, no read at all is issued in that time
-  (`starve_read_min0`). With MIN_BATCH 2 and a table whose tWTR_L exceeds tWTR_S + tCCD_S, two younger reads
-  pass the promoted read in every read batch, and the wait passes the specification's bound of 452 cycles
-  without end (`starve_read_wtr`). Older row misses of the other queue, each to a row of its own in the
-  head's bank, close the head's row again after every pair of batches. On the reset table this stays within
-  the bound, the closest at 424 of 450 cycles (`starve_read_older_misses`), but with tRP 12 and tRCD 16 a
-  promoted read waits 1,115 cycles against a bound of 588 and a promoted write 1,738 against 716
-  (`starve_read_older_misses_slow`, `starve_write_older_misses_slow`). These six tests are in the
-  known-issues list.
+- The wait bound past the age cap (specification, Scheduling) is derived by reasoning and asserted by the
+  scheduler checker in every test, but it is not proved. For a read linked to a queued write it counts the
+  whole write queue as row misses, which is far above any wait seen.
+- A batch held for a promoted read also waits while the issued-read FIFO is full, so an AXI master that
+  stops taking R beats holds back writes too, as it already did before the minimum batch.
 - The refresh proofs hold at small sizes only (REFWAIT up to 3, tRFCab up to 7, tREFI up to 60 cycles, tRRD_S
   up to 3) by k-induction at depth 8, and they leave out the power unit's hold. The power-down term of the
   debt-bound register constraints is checked in simulation only (`pd_hold_debt_bound` and the refresh
