@@ -1093,6 +1093,7 @@ module phc_tb_top;
   `include "phc_tests_regs.svh"
   `include "phc_tests_age.svh"
   `include "phc_tests_cover.svh"
+  `include "phc_tests_soak.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -1148,6 +1149,7 @@ module phc_tb_top;
         if (!found) regs_tests(test_name, found);
         if (!found) age_tests(test_name, found);
         if (!found) cover_tests(test_name, found);
+        if (!found) soak_tests(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase
