@@ -9,9 +9,8 @@
   int soak_threads;
   bit soak_switching;
   bit soak_decerr_sent;
-  bit soak_pd_allowed;
   bit soak_table_limits;
-  bit soak_off_below_zero = 1'b1;
+  int soak_off_min = -8;
   longint soak_temp_cycle;
   int soak_temp_toggles;
   int soak_holds;
@@ -33,7 +32,8 @@
   int soak_ref_first[2][2];
 
   // triage trace from +SOAK_TRACE=<ps>: power state, refresh claims and debts, row commands
-  localparam int SOAK_TRACE_CYCLES = 4000;
+  // (type times 100 plus bank)
+  localparam int SOAK_TRACE_CYCLES = 6000;
   longint soak_trace_from;
   int soak_traced;
 
@@ -42,13 +42,13 @@
   always @(posedge clk) soak_trace();
 
   task automatic soak_trace();
-    int row0 = row_valid[0] ? int'(row_type[3:0]) : -1;
-    int row1 = row_valid[1] ? int'(row_type[7:4]) : -1;
+    int row0 = row_valid[0] ? int'(row_type[3:0]) * 100 + int'({row_bg[1:0], row_ba[1:0]}) : -1;
+    int row1 = row_valid[1] ? int'(row_type[7:4]) * 100 + int'({row_bg[3:2], row_ba[3:2]}) : -1;
     if (soak_trace_from < 0 || $time < soak_trace_from || soak_traced >= SOAK_TRACE_CYCLES) return;
     soak_traced++;
     $display(
-        "[%0d] state %0d hold %0d | pc0 claim %h age %0d bound %0d debt %0d row %0d | pc1 claim %h age %0d bound %0d debt %0d row %0d",
-        cycle_count, u_dut.u_fpu.u_phc_fpu_chk.phc_fpu_state,
+        "[%0d] %0t point %0d hot %0d state %0d hold %0d | pc0 claim %h age %0d bound %0d debt %0d row %0d | pc1 claim %h age %0d bound %0d debt %0d row %0d",
+        cycle_count, $time, point, temp_hot, u_dut.u_fpu.u_phc_fpu_chk.phc_fpu_state,
         u_dut.u_fpu.u_phc_fpu_chk.phc_fpu_sch_hold, u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_ref_claim,
         u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_chk_claim_age_q,
         u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_chk_bound,
@@ -59,7 +59,7 @@
         u_dut.g_pc[1].u_ref.u_phc_ref_chk.phc_chk_debt, row1);
   endtask
 
-  function automatic int soak_dev_count(int pc, int kind);
+  function automatic int soak_dev_count(int pc, bit [3:0] kind);
     return pc == 0 ? int'(u_dev0.row_count[kind]) : int'(u_dev1.row_count[kind]);
   endfunction
 
@@ -167,7 +167,7 @@
       backpressure($urandom_range(30), $urandom_range(100, 40));
       master.w_ahead = percent(70);
       soak_wait($urandom_range(3000, 300));
-      if (!soak_stop && percent(hold_pct)) begin
+      if (!soak_stop && (soak_holds == 0 || percent(hold_pct))) begin
         int kind = $urandom_range(2);
         master.r_hold = (kind != 1);
         master.b_hold = (kind != 0);
@@ -227,8 +227,8 @@
     soak_pde_first = u_dev0.row_count[PHC_ROW_PDE];
     soak_sre_first = u_dev0.row_count[PHC_ROW_SRE];
     for (int pc = 0; pc < 2; pc++) begin
-      soak_ref_first[pc][0] = soak_dev_count(pc, int'(PHC_ROW_REFAB));
-      soak_ref_first[pc][1] = soak_dev_count(pc, int'(PHC_ROW_REFPB));
+      soak_ref_first[pc][0] = soak_dev_count(pc, PHC_ROW_REFAB);
+      soak_ref_first[pc][1] = soak_dev_count(pc, PHC_ROW_REFPB);
     end
   endtask
 
@@ -269,14 +269,14 @@
     bit switching = soak_switching;
     int old_point = int'(point);
     for (int pc = 0; pc < 2; pc++) begin
-      seen_first[pc][0] = soak_dev_count(pc, int'(PHC_ROW_REFAB));
-      seen_first[pc][1] = soak_dev_count(pc, int'(PHC_ROW_REFPB));
+      seen_first[pc][0] = soak_dev_count(pc, PHC_ROW_REFAB);
+      seen_first[pc][1] = soak_dev_count(pc, PHC_ROW_REFPB);
     end
     apb_read(addr, value);
     repeat (2) @(posedge clk);
     for (int pc = 0; pc < 2; pc++) begin
-      seen_last[pc][0] = soak_dev_count(pc, int'(PHC_ROW_REFAB));
-      seen_last[pc][1] = soak_dev_count(pc, int'(PHC_ROW_REFPB));
+      seen_last[pc][0] = soak_dev_count(pc, PHC_ROW_REFAB);
+      seen_last[pc][1] = soak_dev_count(pc, PHC_ROW_REFPB);
     end
     settled = settled && soak_temp_cycle == temp_at;
     soak_reg_reads++;
@@ -316,8 +316,8 @@
                 "PC%0d debt %0d outside [-%0d, %0d]", pc, debt, soak_bound_pull, soak_bound_post));
         end
     end else if (addr >= PHC_R_CNT_BASE && addr < PHC_R_CNT_BASE + 2 * PHC_R_CNT_STRIDE) begin
-      int pc = int'((addr - PHC_R_CNT_BASE) / PHC_R_CNT_STRIDE);
-      int index = int'((addr - PHC_R_CNT_BASE) % PHC_R_CNT_STRIDE) / 4;
+      int pc = (32'(addr) - 32'(PHC_R_CNT_BASE)) / 32'(PHC_R_CNT_STRIDE);
+      int index = ((32'(addr) - 32'(PHC_R_CNT_BASE)) % 32'(PHC_R_CNT_STRIDE)) / 4;
       if (index < 2)
         check(int'(value) >= seen_first[pc][index] - 1 && int'(value) <= seen_last[pc][index] + 1,
               $sformatf(
@@ -333,8 +333,8 @@
             ));
       soak_monotonic[pc][index] = value;
     end else if (addr >= PHC_R_TBL_BASE && addr < PHC_R_TBL_BASE + 3 * PHC_R_TBL_STRIDE) begin
-      int table_point = int'((addr - PHC_R_TBL_BASE) / PHC_R_TBL_STRIDE);
-      int index = int'((addr - PHC_R_TBL_BASE) % PHC_R_TBL_STRIDE) / 4;
+      int table_point = (32'(addr) - 32'(PHC_R_TBL_BASE)) / 32'(PHC_R_TBL_STRIDE);
+      int index = ((32'(addr) - 32'(PHC_R_TBL_BASE)) % 32'(PHC_R_TBL_STRIDE)) / 4;
       int expected = phc_dev_pkg::table_field(phc_dev_pkg::table_store[table_point], index);
       check(value == 32'(expected), $sformatf(
             "table %0d field %0d reads %0d, written %0d", table_point, index, value, expected));
@@ -379,10 +379,14 @@
   task automatic soak_refresh_config(int mode);
     int post = $urandom_range(8, 1);
     int pull = $urandom_range((12 - post < 8) ? 12 - post : 8);
-    int cont = percent(60);
+    int cont = int'(percent(60));
     int on = $urandom_range(post, 1);
-    int off = soak_off_below_zero ? $urandom_range(on - 1 + pull) - pull : $urandom_range(on - 1);
+    int off_min = (soak_off_min > -pull) ? soak_off_min : -pull;
+    int off = (off_min >= on) ? on - 1 : off_min + int'($urandom_range(on - 1 - off_min));
     int order = $urandom_range(1);
+
+    // thresholds that cannot keep the minimum leave continuous mode off
+    if (off_min >= on) cont = 0;
     set_refresh(mode, order, post, pull, cont, on, off);
     soak_shadow[PHC_R_REF_CTRL] = 32'(mode) | 32'(order) << 4 | 32'(post) << 8 | 32'(pull) << 12 |
         32'(cont) << 16;
@@ -472,7 +476,6 @@
   endtask
 
   task automatic soak_final(bit need_pairs, bit need_pd, bit need_both_modes);
-    bit [31:0] value;
     soak_end();
     soak_readback();
     repeat (100) @(posedge clk);
@@ -485,10 +488,10 @@
     $display("soak: PDE %0d SRE %0d, PC0 REFab %0d REFpb %0d, PC1 REFab %0d REFpb %0d",
              int'(u_dev0.row_count[PHC_ROW_PDE]) - soak_pde_first,
              int'(u_dev0.row_count[PHC_ROW_SRE]) - soak_sre_first,
-             soak_dev_count(0, int'(PHC_ROW_REFAB)) - soak_ref_first[0][0],
-             soak_dev_count(0, int'(PHC_ROW_REFPB)) - soak_ref_first[0][1],
-             soak_dev_count(1, int'(PHC_ROW_REFAB)) - soak_ref_first[1][0],
-             soak_dev_count(1, int'(PHC_ROW_REFPB)) - soak_ref_first[1][1]);
+             soak_dev_count(0, PHC_ROW_REFAB) - soak_ref_first[0][0],
+             soak_dev_count(0, PHC_ROW_REFPB) - soak_ref_first[0][1],
+             soak_dev_count(1, PHC_ROW_REFAB) - soak_ref_first[1][0],
+             soak_dev_count(1, PHC_ROW_REFPB) - soak_ref_first[1][1]);
 
     // the stimulus reached what the test is for
     check(soak_temp_toggles >= 2 && soak_holds >= 1 && soak_reg_reads >= 50, $sformatf(
@@ -505,8 +508,8 @@
       check(int'(u_dev0.row_count[PHC_ROW_PDE]) > soak_pde_first, "no power-down under the soak");
     if (need_both_modes)
       for (int pc = 0; pc < 2; pc++)
-        check(soak_dev_count(pc, int'(PHC_ROW_REFAB)) > soak_ref_first[pc][0] &&
-              soak_dev_count(pc, int'(PHC_ROW_REFPB)) > soak_ref_first[pc][1], $sformatf(
+        check(soak_dev_count(pc, PHC_ROW_REFAB) > soak_ref_first[pc][0] &&
+              soak_dev_count(pc, PHC_ROW_REFPB) > soak_ref_first[pc][1], $sformatf(
               "PC%0d did not refresh in both modes", pc));
     check(int'(u_dev0.row_count[PHC_ROW_SRE]) > soak_sre_first, "no self-refresh under the soak");
   endtask
@@ -639,22 +642,24 @@
     soak_final(1'b0, 1'b0, 1'b0);
   endtask
 
-  // Continuous mode with its OFF threshold below zero stays on after the REF that brings the
-  // debt to zero, so the idle block powers down with a claim raised. The claim must still end
-  // within the forced-close bound, as the power-down constraint of the specification intends.
-  task automatic test_soak_pd_hysteresis();
+  // Continuous mode turns on at a debt of one in an idle block with power-down enabled. Once the
+  // REF has brought the debt to zero or below, no claim may wait through power-down beyond the
+  // forced-close bound, as the power-down constraint of the specification intends. With OFF below
+  // zero continuous mode stays on after that REF, and with OFF at zero it must turn off.
+  task automatic test_soak_pd_hysteresis(int mode, int post, int pull, int off, int target);
     soak_shadow_init();
     soak_setup_mixes(16);
     soak_pd_tables();
     soak_write(PHC_R_PD, 32'h1 | 32'd4 << 16);
-    set_refresh(int'(PHC_REF_PER_BANK), 1, 4, 4, 1, 1, -4);
-    u_dev0.set_refresh_cfg(4, int'(PHC_REF_PER_BANK), 4);
-    u_dev1.set_refresh_cfg(4, int'(PHC_REF_PER_BANK), 4);
-    soak_shadow[PHC_R_REF_CTRL] = 32'h0001_4412;
-    soak_shadow[PHC_R_REF_CONT] = 32'h0000_1c01;
-    soak_post = 4;
-    soak_pull = 4;
-    soak_switch(int'(point));
+    set_refresh(mode, 1, post, pull, 1, 1, off);
+    u_dev0.set_refresh_cfg(post, mode, pull);
+    u_dev1.set_refresh_cfg(post, mode, pull);
+    soak_shadow[PHC_R_REF_CTRL] = 32'(mode) | 32'h10 | 32'(post) << 8 | 32'(pull) << 12 | 32'h1_0000;
+    soak_shadow[PHC_R_REF_CONT] = 32'h1 | 32'(off & 5'h1f) << 8;
+    soak_mode = mode;
+    soak_post = post;
+    soak_pull = pull;
+    soak_switch(target);
     for (int round = 0; round < 3; round++) begin
       run_bursts(60, 8, 2);
       wait_idle();
@@ -667,6 +672,36 @@
     soak_final(1'b0, 1'b1, 1'b0);
   endtask
 
+  // Every mix confined to two 1 KB windows, so that narrow, WRAP, FIXED and INCR bursts of many
+  // IDs meet on the same units across switches, refresh loads and stalls.
+  task automatic test_soak_tight_units();
+    bit [31:0] base[2];
+    soak_shadow_init();
+    soak_setup_mixes(256);
+    foreach (base[i]) base[i] = $urandom & 32'h3fff_fc00;
+    foreach (soak_mix[m]) begin
+      soak_mix[m].clear_windows();
+      foreach (base[i]) soak_mix[m].add_window(base[i], 32'h400);
+      soak_mix[m].window_weight = 100;
+      soak_mix[m].hot_weight = 0;
+      soak_mix[m].whole_weight = 0;
+      soak_mix[m].decerr_weight = 0;
+      soak_mix[m].page_end_weight = 0;
+    end
+    soak_start(24, 4000, 5, 300, 40, 1500, 1000, 6000);
+    for (int round = 0; round < 16; round++) begin
+      repeat ($urandom_range(15, 5)) begin
+        soak_check_register(soak_random_register());
+        repeat ($urandom_range(150, 10)) @(posedge clk);
+      end
+      if (percent(30)) soak_sched_config();
+      if (percent(30))
+        soak_refresh_config(percent(50) ? int'(PHC_REF_ALL_BANK) : int'(PHC_REF_PER_BANK));
+      soak_switch(percent(25) ? int'(point) : soak_other_point());
+    end
+    soak_final(1'b0, 1'b0, 1'b0);
+  endtask
+
   task automatic soak_tests(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -674,13 +709,23 @@
       "soak_refresh_modes": test_soak_refresh_modes();
       "soak_power_states": test_soak_power_states();
       "soak_everything": test_soak_everything();
-      "soak_pd_hysteresis": test_soak_pd_hysteresis();
+      "soak_pd_hysteresis": test_soak_pd_hysteresis(int'(PHC_REF_PER_BANK), 4, 4, -4, int'(point));
+      "soak_pd_cont_off_zero": test_soak_pd_hysteresis(int'(PHC_REF_ALL_BANK), 3, 3, 0, 2);
+      "soak_tight_units": test_soak_tight_units();
       "soak_power_states_off_nonneg": begin
-        soak_off_below_zero = 1'b0;
+        soak_off_min = 0;
         test_soak_power_states();
       end
       "soak_everything_off_nonneg": begin
-        soak_off_below_zero = 1'b0;
+        soak_off_min = 0;
+        test_soak_everything();
+      end
+      "soak_power_states_off_pos": begin
+        soak_off_min = 1;
+        test_soak_power_states();
+      end
+      "soak_everything_off_pos": begin
+        soak_off_min = 1;
         test_soak_everything();
       end
       default: found = 1'b0;
