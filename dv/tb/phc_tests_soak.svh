@@ -396,7 +396,7 @@
     $display("[%0d] refresh mode %0d order %0d P %0d pull-in %0d continuous %0d on %0d off %0d",
              cycle_count, mode, order, post, pull, cont, on, off);
 
-    // both bounds hold stop_cycle the load has happened
+    // both bounds apply until the load has happened
     soak_debt_checked = soak_debt_checked && mode != int'(PHC_REF_OFF);
     soak_bound_post = (post > soak_post) ? post : soak_post;
     soak_bound_pull = (pull > soak_pull) ? pull : soak_pull;
