@@ -1108,6 +1108,7 @@ module phc_tb_top;
   `include "phc_tests_cover.svh"
   `include "phc_tests_review.svh"
   `include "phc_tests_starve.svh"
+  `include "phc_tests_soak.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -1168,6 +1169,7 @@ module phc_tb_top;
         if (!found) cover_tests(test_name, found);
         if (!found) review_tests(test_name, found);
         if (!found) starve_tests(test_name, found);
+        if (!found) soak_tests(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase
