@@ -14,6 +14,39 @@ A test is one task of the testbench, selected by name, and runs once for each of
 (``dv/tests.list`` and ``dv/tests_*.list``), with that line's seed. The directed tests of the cover points below that no other test
 reached are in ``dv/tests_cover.list``.
 
+Random traffic
+--------------
+
+Random AXI traffic comes from ``phc_random_burst``, a burst class with ``rand`` fields and constraint blocks,
+drawn through a ``phc_traffic`` mix (``dv/tb/phc_tb_pkg.sv``). The constraints keep every burst legal: the ID in
+the test's range, sizes of 1 to 64 bytes, FIXED bursts of 1 to 16 beats, WRAP bursts of 2, 4, 8 or 16 beats
+from an aligned start, and INCR bursts of up to 256 beats that never cross a 4 KB boundary. Each test sets
+``dist`` weights for the direction, burst type, full or narrow size, length class (1 to 4, 5 to 16 or 17 to 256
+beats), unaligned start, INCR bursts that end on the last beat of a page, and the address region (the test's
+windows, four hot rows, the whole 1 GiB, or above it for DECERR). Data and strobes are filled in
+``post_randomize``.
+
+Each call of Verilator's solver is slow, so the start address and the length are
+assembled after the solver from narrow fields. A test solves at most 500 bursts by default, and later bursts
+of the same mix replay one of the last 512 solved bursts with new data and strobes. The ``rand_*`` tests solve
+every burst. The performance tests keep their own direct generators.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Traffic
+   * - ``rand_mixed``
+     - 3,000 bursts of every type over four 64 KB windows and one 4 KB page, 32 IDs, backpressure, temperature toggles, and the hashed mapping on odd seeds
+   * - ``rand_wrap_narrow``
+     - 1,500 bursts, 80% WRAP or FIXED and 80% narrow, over three 4 KB pages, half the starts unaligned and half the write beats with partial strobes
+   * - ``rand_long_incr``
+     - 600 INCR bursts over all 256 IDs in 64 KB windows and the whole memory, half of them 17 to 256 beats long and half ending on a page boundary
+   * - ``rand_hot_raw``
+     - 1,200 bursts, 70% in four hot rows and 10% DECERR, reads that repeat recent writes under another ID, and RREADY or BREADY held low for 100 to 800 cycles at a time
+
+
 Cover points
 ------------
 
