@@ -44,8 +44,8 @@ ifneq ($(filter phc_fe phc_rrp,$(PHC_UNIT)),)
 export CORE_UTILIZATION = 30
 export PHC_HOLD_BUFFER_PERCENT = 100
 # one leaf buffer per macro, because a shared leaf wire detours around macros and routes far slower than estimated
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
-  -macro_clustering_max_diameter 10
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 4 \
+  -macro_clustering_max_diameter 2
 endif
 
 # a queue is laid out as a block for the scheduler, whose power grid and routing use M6 and up

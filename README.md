@@ -205,6 +205,11 @@ while layout is incomplete.
   not finished when these figures were taken, and the read return path and the scheduler (its two queues
   and the scheduler with the queues as macros) have not been run. Until every unit passes, timing of those
   units comes from `make synth` before placement, with zero wire load after fanout buffering.
+- Every RAM macro of the front end and the read return path has its own clock leaf buffer. In the front end
+  this was measured only up to global routing, on a copy of the first run's placement, where the worst hold at
+  the macro pins is -6.4 ps at the fast corner on five pins before the flow's own repair (-138.7 ps with
+  leaves shared by two macros). The leaf wire of the macro in the lower left corner, whose pins face the die
+  edge, still routes 104 um. Neither unit has been laid out with this setting.
 - Inputs that go straight into a flop or a RAM macro need hold buffers equal to the clock insertion delay,
   because the 100 ps minimum input delay is taken from the ideal clock edge and the 50 ps uncertainty applies
   to hold as well. The front end's write data into the write-data-buffer macros needs about 190 ps per bit at
