@@ -207,6 +207,35 @@ while layout is incomplete.
   whole write queue as row misses, which is far above any wait seen.
 - A batch held for a promoted read also waits while the issued-read FIFO is full, so an AXI master that
   stops taking R beats holds back writes too, as it already did before the minimum batch.
+- Soak tests find a refresh claim held through power-down, which `a_claim_progress` of the refresh checker
+  reports. With REF_CONT.ON 1 and OFF 0 a new claim is raised at debt zero right after the claimed REF
+  (`soak_pd_cont_off_zero`, a design fault), and with OFF below zero a claim is raised in the cycle that
+  power-down is entered (`soak_pd_hysteresis`), which the power-down register constraint does not rule out.
+  A new request ends power-down, so no data is lost and nothing hangs, but the claim waits past its bound.
+- After a frequency switch with a long tXS and MRS writes, per-bank refresh with the temperature flag high
+  left one bank 2.5 ns past the device model's refresh requirement (`soak_everything_off_pos`, seed 9106 on
+  an earlier build, which passes on the current one). The specification stops the refresh interval until
+  the end of the switch, although the device leaves self-refresh at SRX. This is a retention risk and blocks
+  a release until the specification and the design decide it.
+- With the reset table of point 2, setting PD.EN in per-bank mode breaks the per-bank debt-bound register
+  constraint, so software must lower REFWAIT at point 2 to 3 or less before it enables power-down there.
+- The switch drain decision is combinational from the units' registered flags and gates both schedulers in
+  the same cycle, a path through four units that the unit-by-unit layout budgets only as port delays. It
+  meets timing in `make synth`, which times the whole block.
+- The tracker's clear input from the power unit fires only during initialization, when it changes nothing,
+  and still adds a gate to every timer's load path. The refresh engine recomputes its halved interval every
+  cycle instead of at a configuration load.
+- The device model starts every bank's refresh window afresh at SRX, so a refresh gap that spans a
+  frequency switch is not checked, and its forced-close and temperature margins are its own allowances on
+  top of the specification's limit.
+- The planted-fault table holds 13 faults in control logic and 17 in data logic against half in each. Rows
+  leave the table only when their line is gone, so the split stays as drawn.
+- `make synth`, `make gate-sim` and `make gate-x` last ran on the RTL before the scheduler's batch holds,
+  the queue wrappers, the clock-change acknowledge reset and the refresh run in the drain cycle, and with
+  port delays from the ideal clock edge. Their figures above are from that RTL.
+- Synthesis of the scheduler's layout run takes the queues from the liberty files of their abstracts, and
+  the slang frontend does not compare a liberty pin's width with the RTL port, so a stale abstract would not
+  be noticed there.
 - The refresh proofs hold at small sizes only (REFWAIT up to 3, tRFCab up to 7, tREFI up to 60 cycles, tRRD_S
   up to 3) by k-induction at depth 8, and they leave out the power unit's hold. The power-down term of the
   debt-bound register constraints is checked in simulation only (`pd_hold_debt_bound` and the refresh
