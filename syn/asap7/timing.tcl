@@ -42,9 +42,11 @@ close $summary
 
 # paths named by the design review
 set named [open $::env(PHC_OUT)/timing_named.txt w]
+set phc_named_missing 0
 proc phc_named {out label through to} {
   if {[llength $through] == 0 || [llength $to] == 0} {
     puts $out "$label: pins not found"
+    set ::phc_named_missing 1
     return
   }
   set path [find_timing_paths -through $through -to $to -path_delay max -group_path_count 1]
@@ -60,6 +62,11 @@ set pick [get_pins -quiet -hierarchical {g_pc?0?.u_sch/*}]
 set btt_d [get_pins -quiet -hierarchical {g_pc?0?.u_btt/*/D}]
 phc_named $named "pick to tracker counter load" $pick $btt_d
 set act [get_pins -quiet -hierarchical {g_pc?0?.u_sch/phc_sch_phy_row_*_q*/QN g_pc?0?.u_sch/phc_sch_phy_row_*_q*/Q}]
-set flags [get_pins -quiet -hierarchical {g_pc?0?.u_sch/u_rq/u_queue/phc_sch_q_flag_q*/D}]
+set flags [get_pins -quiet -hierarchical {g_pc?0?.u_sch/u_rq.u_queue/phc_sch_q_flag_q*/D}]
 phc_named $named "ACT row-hit broadcast" $act $flags
 close $named
+# a named path whose pins are gone is a failed check, not a skipped one
+if {$phc_named_missing} {
+  puts "a named path has no pins in the netlist"
+  exit 1
+}
