@@ -46,6 +46,8 @@ export PHC_HOLD_BUFFER_PERCENT = 100
 # one leaf buffer per macro, because a shared leaf wire detours around macros and routes far slower than estimated
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 4 \
   -macro_clustering_max_diameter 2
+# global routing of the front end with one leaf per macro overflowed two edges at the platform's 25%
+export ROUTING_LAYER_ADJUSTMENT = 0.20
 endif
 
 # a queue is laid out as a block for the scheduler, whose power grid and routing use M6 and up

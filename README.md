@@ -80,12 +80,12 @@ Peak is one 512-bit R beat per cycle.
 | per-bank refresh cost on random reads, against refresh off | at most 3% | 0.6% | `make test` (perf_refresh_cost) |
 | p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 66 cycles | `make test` (perf_latency) |
 | the same with all-bank refresh | reported only | 108 cycles | `make test` (perf_latency) |
-| top-level test runs on fixed seeds, with the tracker unit testbench | all pass | 90 of 90 on the plain build (`make test-plain`); the coverage build was not rerun after the scheduler's batch holds | `make test` |
+| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 115 of 117 runs pass and the other 2 are listed known issues (`soak_pd_cont_off_zero`, `soak_pd_hysteresis`); 187 unit-testbench checks and 129 self-test checks pass | `make test` |
 | refresh engine proofs: debt bound, forced-close progress, claim implies a permitted REF, per mode | proved | all pass, k-induction at depth 8 | `make formal` |
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
 | scheduler queue proofs at DEPTH 4: age order, nothing lost or duplicated, a linked entry after its write | proved | all pass, k-induction at depth 2 | `make formal` |
-| line and branch coverage of `rtl/`, over Verilator's coverage points (1,064 line and 379 branch points) | 90% each | 99.4% line, 98.7% branch | `make coverage` |
+| line and branch coverage of `rtl/`, over Verilator's coverage points (1,067 line and 381 branch points) | 90% each | 99.4% line, 98.4% branch | `make coverage` |
 | cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 268 of 278 hit, 10 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement | not negative | +461.8 ps | `make synth` |
@@ -121,56 +121,32 @@ has +481.7 ps and the ACT row-hit broadcast into the read queue +712.2 ps.
 
 ### Layout
 
-Every unit is laid out on its own with the stock OpenROAD flow on ASAP7, at 3.0 ns with the block's
-constraints and with the product parameters. `make pnr` runs all units in turn and `make pnr
-PHC_UNIT=phc_ref` runs one. Each run has its own folder under `build/pnr`, and `build/pnr/runs.log` records
-when each run started and ended. Layout is not part of `make ci`. A unit that the block has once per
-pseudo-channel (scheduler, tracker, refresh engine) is laid out as one instance.
-
-The scheduler is too large to route in one run on the build machine, so each of its two queues (`u_rq` with
-64 entries, `u_wq` with 32) is laid out as a block of its own and placed as a hard macro, from its abstract,
-in the scheduler's run. The queue instances are the wrappers `phc_sch_rq` and `phc_sch_wq` in
-`rtl/sch`, which fix the sizes of `phc_sch_queue`, so a queue run takes the normal file list with its wrapper
-as top module. The scheduler's run leaves the two wrappers and `phc_sch_queue.v` out of its file list, and
-synthesis takes the queues as cells of the liberty files of their abstracts. The queue blocks route on M2 to
-M5 only, because the scheduler's power grid and routing use M6 and up. The scheduler's run needs both queue
-runs in the same folder, which `make pnr` runs first.
-
-Setup slack is taken at the slow corner (WC) and hold slack at the fast corner (BC), after detailed routing
-with extracted parasitics. Cells are the placed standard cells without fill (tap cells, buffers and hold
-buffers included), area is that of the cells and macros, and utilization is that area over the core area.
-`scripts/pnr_report.py` (or `make pnr-report`) prints the table from the flow's reports and fails on a
-missing report, an unparsed line, an unrouted net, a routing violation or a negative slack.
+Every unit is laid out on its own with the stock OpenROAD flow on ASAP7 at 3.0 ns, from one configuration
+and one constraint file, as the document Synthesis and layout describes: the constraints and their reasons,
+the scheduler's two queues laid out as blocks of their own and placed as hard macros in the scheduler's
+run, and the hold repair. `make pnr PHC_UNIT=phc_fe` lays out one unit and `make pnr` all of them in turn.
+`make pnr-report` prints the figures below from the flow's reports and fails on a missing report, an
+unparsed line, an unrouted net, a routing violation or a negative slack. Setup slack is taken at the slow
+corner (WC) and hold slack at the fast corner (BC), after detailed routing with extracted parasitics.
 
 | unit | top module | cells | flops | area (um^2) | utilization | setup WC (ps) | hold BC (ps) | routing DRC | make target |
 |---|---|---|---|---|---|---|---|---|---|
+@@FE@@
 | refresh engine (one) | `phc_ref` | 1,711 | 94 | 173.7 | 47.9% | +1110.8 | +6.2 | 0 | `make pnr PHC_UNIT=phc_ref` |
 | frequency and power unit | `phc_fpu` | 8,837 | 523 | 833.1 | 64.5% | +746.8 | +6.7 | 0 | `make pnr PHC_UNIT=phc_fpu` |
 | register file | `phc_regs` | 12,822 | 1,394 | 1425.5 | 50.1% | +337.2 | +6.7 | 0 | `make pnr PHC_UNIT=phc_regs` |
-| front end | `phc_fe` | no result | | | | | | | `make pnr PHC_UNIT=phc_fe` |
 | bank and timing tracker (one) | `phc_btt` | no result | | | | | | | `make pnr PHC_UNIT=phc_btt` |
 | read return path | `phc_rrp` | not run | | | | | | | `make pnr PHC_UNIT=phc_rrp` |
 | scheduler write queue | `phc_sch_wq` | not run | | | | | | | `make pnr PHC_UNIT=phc_sch_wq` |
 | scheduler read queue | `phc_sch_rq` | not run | | | | | | | `make pnr PHC_UNIT=phc_sch_rq` |
 | scheduler (one), queues as macros | `phc_sch` | not run | | | | | | | `make pnr PHC_UNIT=phc_sch` |
 
-The 50 ps clock uncertainty applies to hold as well as setup, and the minimum input delay of 100 ps is
-taken from the ideal clock edge while the capturing flops see the propagated clock. Nearly every flop
-therefore needs hold buffers at the fast corner, and an input that goes straight into a flop needs several.
-The hold repair after clock tree synthesis may add up to 60% new buffers (`syn/asap7/cts_repair.tcl`), 250%
-in the units with RAM macros. In the power unit, 4,028 of the 8,837 cells are buffers inserted by timing
-repair, and in the register file 2,793 of 12,822.
+@@FETEXT@@
 
-The three finished runs did not use exactly the configuration in the tree, which settled while they ran.
-The refresh engine's run used the flow's own hold repair (115 buffers added), the power unit's run started
-placement with a 30 ps hold margin before it became 10 ps, and the register file's run used the current
-repair with its default share. They have not been rerun with the final configuration.
-
-The front end's first run stopped in clock tree synthesis. The AXI write data goes from the input ports
-straight into the write-data-buffer macros, whose clock arrives 213 ps after the ideal edge at the fast
-corner (291 ps at the slow corner). With the 100 ps minimum input delay, the 50 ps uncertainty and the
-macro's 50 ps hold time, each of the 1,152 data bits needs about 190 ps of added delay at the fast corner and
-245 ps at the slow corner, and the repair reached its buffer limit at -90 ps after 7,735 buffers.
+The refresh engine, the power unit and the register file were laid out from an earlier RTL with the port
+delays taken from the ideal clock edge and an earlier form of the hold repair, and have not been rerun.
+The tracker's first run was cut short in its last routing iterations with two violations left, and its
+second run was stopped to give the front end's run the machine.
 
 ## Known issues
 
