@@ -131,7 +131,7 @@ corner (WC) and hold slack at the fast corner (BC), after detailed routing with 
 
 | unit | top module | cells | flops | area (um^2) | utilization | setup WC (ps) | hold BC (ps) | routing DRC | make target |
 |---|---|---|---|---|---|---|---|---|---|
-@@FE@@
+| front end | `phc_fe` | 16,216 | 1,056 | 5,763.0 | 33.4% | +483.6 | -50.8 (miss) | 0 | `make pnr PHC_UNIT=phc_fe` |
 | refresh engine (one) | `phc_ref` | 1,711 | 94 | 173.7 | 47.9% | +1110.8 | +6.2 | 0 | `make pnr PHC_UNIT=phc_ref` |
 | frequency and power unit | `phc_fpu` | 8,837 | 523 | 833.1 | 64.5% | +746.8 | +6.7 | 0 | `make pnr PHC_UNIT=phc_fpu` |
 | register file | `phc_regs` | 12,822 | 1,394 | 1425.5 | 50.1% | +337.2 | +6.7 | 0 | `make pnr PHC_UNIT=phc_regs` |
@@ -141,7 +141,13 @@ corner (WC) and hold slack at the fast corner (BC), after detailed routing with 
 | scheduler read queue | `phc_sch_rq` | not run | | | | | | | `make pnr PHC_UNIT=phc_sch_rq` |
 | scheduler (one), queues as macros | `phc_sch` | not run | | | | | | | `make pnr PHC_UNIT=phc_sch` |
 
-@@FETEXT@@
+The front end's table row is from its second run, with the current constraints, before the clock leaf
+change: every net is routed, but hold at the fast corner misses by 50.8 ps at the address pins of a
+write-data-buffer macro (1,056 flops and 18 macros of 64 x 64 bits). Its clock leaf wire was shared with a
+second macro and detours around it, so after routing the macro's clock arrives about 200 ps after the
+flops' instead of the 78 ps that clock tree synthesis estimated. The third run, with one clock leaf buffer per
+macro, stopped in global routing with two overflowing edges (one on M4, one on M6). The configuration now
+lowers the routing layer adjustment of the units with RAM macros to 20%, which no run has used yet.
 
 The refresh engine, the power unit and the register file were laid out from an earlier RTL with the port
 delays taken from the ideal clock edge and an earlier form of the hold repair, and have not been rerun.
@@ -153,22 +159,16 @@ second run was stopped to give the front end's run the machine.
 Each line is a missed target, a weakness or an item not yet built, with its reason. No release is declared
 while layout is incomplete.
 
-- Layout (`make pnr`) passes for the refresh engine, the power unit and the register file. The front end's
-  first run stopped in the hold repair after clock tree synthesis (see Layout above), the tracker's run had
-  not finished when these figures were taken, and the read return path and the scheduler (its two queues
-  and the scheduler with the queues as macros) have not been run. Until every unit passes, timing of those
-  units comes from `make synth` before placement, with zero wire load after fanout buffering.
-- Every RAM macro of the front end and the read return path has its own clock leaf buffer. In the front end
-  this was measured only up to global routing, on a copy of the first run's placement, where the worst hold at
-  the macro pins is -6.4 ps at the fast corner on five pins before the flow's own repair (-138.7 ps with
-  leaves shared by two macros). The leaf wire of the macro in the lower left corner, whose pins face the die
-  edge, still routes 104 um. Neither unit has been laid out with this setting.
-- Inputs that go straight into a flop or a RAM macro need hold buffers equal to the clock insertion delay,
-  because the 100 ps minimum input delay is taken from the ideal clock edge and the 50 ps uncertainty applies
-  to hold as well. The front end's write data into the write-data-buffer macros needs about 190 ps per bit at
-  the fast corner, which the hold repair did not reach, and in the power unit 4,028 of 8,837 cells are hold
-  and timing repair buffers. How the launching side's clock latency enters the minimum input delay is still
-  to be decided in the constraints.
+- Layout (`make pnr`) is incomplete. The refresh engine, the power unit and the register file passed with
+  an earlier RTL and earlier constraints. The front end misses hold at the fast corner by 50.8 ps at a RAM
+  macro's address pins (best of three runs, see Layout), and the change meant to fix it (one clock leaf
+  buffer per macro, measured only up to global routing on a copy of a placement, where the worst hold at the
+  macro pins went from -138.7 ps to -6.4 ps) has not been through a whole run. The tracker has no finished
+  run, and the read return path, the two scheduler queues and the scheduler have not been run. Timing of
+  those units comes from `make synth` before placement, with zero wire load after fanout buffering.
+- Hold repair adds many buffers, because the 50 ps clock uncertainty applies to hold as well: 2,641 hold
+  buffers after clock tree synthesis in the front end's third run, and 4,028 of the power unit's 8,837 cells
+  in its run.
 - CI took about 61 minutes against its aim of thirty in the run above, on an 8-core machine that was also
   running a layout, and the 30 planted faults took 47 minutes of it. That run predates the shared compiler
   cache of the planted-fault copies, and no full run has been timed since. A copy now recompiles only the
