@@ -88,10 +88,10 @@ Peak is one 512-bit R beat per cycle.
 | line and branch coverage of `rtl/`, over Verilator's coverage points (1,067 line and 381 branch points) | 90% each | 99.4% line, 98.4% branch | `make coverage` |
 | cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 268 of 278 hit, 10 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
-| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement | not negative | +461.8 ps | `make synth` |
-| cells and flops of the whole design | | 239,683 and 24,117 | `make synth` |
-| synthesized netlist, one top-level test | passes | `smoke` seed 1 passes on the netlist of the current RTL (67,111 cycles, 10 checks, 18 minutes with six jobs). `rand_mixed` seed 11 passed, run by hand, on the netlist of the RTL before the scheduler rename and age count | `make gate-sim` |
-| synthesized netlist from X through reset, 20 control outputs | all known | all known through 1,000 cycles after the release | `make gate-x` |
+| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement | not negative | +375.7 ps | `make synth` |
+| cells and flops of the whole design | | 239,200 and 24,120 | `make synth` |
+| synthesized netlist, one top-level test | passes | `smoke` seed 1 passed on the netlist of the RTL before this RTL's scheduler batch holds, queue wrappers and power-unit fixes (67,111 cycles, 10 checks, 18 minutes with six jobs), and `rand_mixed` seed 11 on an older one; not yet run on the current netlist | `make gate-sim` |
+| synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release, on the netlist of the current RTL | `make gate-x` |
 
 With the reference device's short tFAW and tRRD, random 64-byte reads are limited by the data bus and not
 by activations, which is why the random figure is close to the sequential one.
@@ -107,17 +107,17 @@ Cells and flops per unit from `make synth`:
 
 | unit | cells | flops |
 |---|---|---|
-| scheduler (both) | 161,158 | 11,794 |
-| read return path | 29,312 | 5,266 |
-| tracker (both) | 25,576 | 3,872 |
+| scheduler (both) | 160,983 | 11,796 |
+| read return path | 29,023 | 5,266 |
+| tracker (both) | 25,592 | 3,872 |
 | register file | 8,565 | 1,394 |
-| front end | 8,334 | 1,074 |
-| frequency and power unit | 4,281 | 523 |
+| front end | 8,311 | 1,074 |
+| frequency and power unit | 4,267 | 523 |
 | refresh engine (both) | 2,444 | 188 |
 
-The worst path of the block (+461.8 ps) runs from a scheduler's registered row command into the tracker's
+The worst path of the block (+375.7 ps) runs from a scheduler's registered row command into the tracker's
 PREA readiness. Of the named paths, the refresh request through the row arbiter into the same readiness
-has +481.7 ps and the ACT row-hit broadcast into the read queue +712.2 ps.
+has +439.2 ps and the ACT row-hit broadcast into the read queue +880.9 ps.
 
 ### Layout
 
@@ -206,9 +206,9 @@ while layout is incomplete.
   top of the specification's limit.
 - The planted-fault table holds 13 faults in control logic and 17 in data logic against half in each. Rows
   leave the table only when their line is gone, so the split stays as drawn.
-- `make synth`, `make gate-sim` and `make gate-x` last ran on the RTL before the scheduler's batch holds,
-  the queue wrappers, the clock-change acknowledge reset and the refresh run in the drain cycle, and with
-  port delays from the ideal clock edge. Their figures above are from that RTL.
+- `make gate-sim` last ran on the netlist of the RTL before the scheduler's batch holds, the queue wrappers,
+  the clock-change acknowledge reset and the refresh run in the drain cycle. `make synth` and `make gate-x`
+  ran on the current RTL.
 - Synthesis of the scheduler's layout run takes the queues from the liberty files of their abstracts, and
   the slang frontend does not compare a liberty pin's width with the RTL port, so a stale abstract would not
   be noticed there.
