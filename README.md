@@ -96,12 +96,12 @@ Peak is one 512-bit R beat per cycle.
 With the reference device's short tFAW and tRRD, random 64-byte reads are limited by the data bus and not
 by activations, which is why the random figure is close to the sequential one.
 
-Wall time of each `make ci` stage, from one run of `.ci/run` in a fresh clone on an 8-core machine that was
-also running a layout:
+Wall time of each `make ci` stage, from one run of `.ci/run` in a fresh clone with an empty HOME on an
+8-core machine that was also running a layout, a full-size synthesis and the X check of its netlist:
 
 | stage | lint | elab | test | formal | coverage | mutants | total |
 |---|---|---|---|---|---|---|---|
-| seconds | 18 | 10 | 693 | 123 | 4 | 2,803 | 3,651 (about 61 minutes) |
+| seconds | 20 | 14 | 1,496 | 176 | 5 | 2,434 | 4,145 (about 69 minutes) |
 
 Cells and flops per unit from `make synth`:
 
@@ -169,12 +169,10 @@ while layout is incomplete.
 - Hold repair adds many buffers, because the 50 ps clock uncertainty applies to hold as well: 2,641 hold
   buffers after clock tree synthesis in the front end's third run, and 4,028 of the power unit's 8,837 cells
   in its run.
-- CI took about 61 minutes against its aim of thirty in the run above, on an 8-core machine that was also
-  running a layout, and the 30 planted faults took 47 minutes of it. That run predates the shared compiler
-  cache of the planted-fault copies, and no full run has been timed since. A copy now recompiles only the
-  Verilator output that its fault changes, unless the fault changes the variables that Verilator makes for a
-  module (planted fault 3 does), which changes the shared header and so every object. Verilator still
-  converts the whole testbench for every copy, about 70 s of one core each.
+- CI took about 69 minutes against its aim of thirty, in the run above on a loaded machine. The test stage
+  (117 runs) took 25 minutes and the 30 planted faults 41. Each planted-fault copy compiles through a shared
+  compiler cache, but Verilator still converts the whole testbench for every copy, and most of a random
+  test's time goes to the constraint solver.
 - The design has about 24,100 flops against the budget of about 17,000 in the Prato-HBMC architecture
   (Budgets), and the two schedulers are two thirds of the cells. The 64-entry collapsing read queues are
   the main cost.
