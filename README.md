@@ -37,7 +37,7 @@ The design is hand-written Verilog-2005 with a class-based SystemVerilog testben
 | `formal/` | SymbiYosys proofs of the refresh engine, read return path, write side and scheduler queue, and the eqy configuration of a planted fault |
 | `model/` | Murphi models of the ordering contract and of the scheduler and return pipeline |
 | `syn/` | ASAP7 configuration and constraints for synthesis and layout, the RAM wrapper on `fakeregfile_64x64` and its simulation model |
-| `doc/` | specification (`doc/interface.rst`), unit notes, verification plan, design review, model notes |
+| `doc/` | specification (`doc/interface.rst`), unit notes, synthesis and layout, verification plan, design review, model notes |
 | `sw/` | register header |
 
 ## Build and test
@@ -90,7 +90,7 @@ Peak is one 512-bit R beat per cycle.
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement | not negative | +375.7 ps | `make synth` |
 | cells and flops of the whole design | | 239,200 and 24,120 | `make synth` |
-| synthesized netlist, one top-level test | passes | `smoke` seed 1 passed on the netlist of the RTL before this RTL's scheduler batch holds, queue wrappers and power-unit fixes (67,111 cycles, 10 checks, 18 minutes with six jobs), and `rand_mixed` seed 11 on an older one; not yet run on the current netlist | `make gate-sim` |
+| synthesized netlist, one top-level test | passes | `smoke` seed 1 passed on the netlist of an earlier RTL, before the scheduler's batch holds, the queue wrappers and the power-unit fixes (67,111 cycles, 10 checks, 18 minutes with six jobs), and `rand_mixed` seed 11 on an older one; not yet run on the current netlist | `make gate-sim` |
 | synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release, on the netlist of the current RTL | `make gate-x` |
 
 With the reference device's short tFAW and tRRD, random 64-byte reads are limited by the data bus and not
