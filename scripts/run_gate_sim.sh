@@ -28,7 +28,7 @@ yosys -q -l yosys.log -p "$reads read_verilog -lib $root/syn/asap7/sim/fakeregfi
 
 # the bound checkers name RTL modules, so the gate build leaves them out
 cd "$root"
-verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include +define+PHC_GATE \
   "$out/phc_top_gate.v" syn/asap7/sim/fakeregfile_64x64.v -f dv/tb/dev.f -f dv/tb/tb.f -f dv/tb/regs_dpi.f \
   --top-module phc_tb_top -Mdir "$out/obj" -o phc_tb > "$out/build.log" 2>&1 || { tail -30 "$out/build.log"; exit 1; }
 # The netlist's half a gigabyte of C++ is compiled without optimisation, which takes a fraction of the

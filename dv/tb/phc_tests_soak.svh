@@ -39,6 +39,8 @@
 
   initial if (!$value$plusargs("SOAK_TRACE=%d", soak_trace_from)) soak_trace_from = -1;
 
+  // the trace reads the bound checkers, which the gate-level build leaves out
+`ifndef PHC_GATE
   always @(posedge clk) soak_trace();
 
   task automatic soak_trace();
@@ -58,6 +60,7 @@
         u_dut.g_pc[1].u_ref.u_phc_ref_chk.phc_chk_bound,
         u_dut.g_pc[1].u_ref.u_phc_ref_chk.phc_chk_debt, row1);
   endtask
+`endif
 
   function automatic int soak_dev_count(int pc, bit [3:0] kind);
     return pc == 0 ? int'(u_dev0.row_count[kind]) : int'(u_dev1.row_count[kind]);
