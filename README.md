@@ -135,7 +135,7 @@ corner (WC) and hold slack at the fast corner (BC), after detailed routing with 
 | refresh engine (one) | `phc_ref` | 1,711 | 94 | 173.7 | 47.9% | +1110.8 | +6.2 | 0 | `make pnr PHC_UNIT=phc_ref` |
 | frequency and power unit | `phc_fpu` | 8,837 | 523 | 833.1 | 64.5% | +746.8 | +6.7 | 0 | `make pnr PHC_UNIT=phc_fpu` |
 | register file | `phc_regs` | 12,822 | 1,394 | 1425.5 | 50.1% | +337.2 | +6.7 | 0 | `make pnr PHC_UNIT=phc_regs` |
-| bank and timing tracker (one) | `phc_btt` | no result | | | | | | | `make pnr PHC_UNIT=phc_btt` |
+| bank and timing tracker (one) | `phc_btt` | 16,079 | 1,936 | 1950.9 | 45.2% | +991.3 | +6.3 | 2 (miss) | `make pnr PHC_UNIT=phc_btt` |
 | read return path | `phc_rrp` | not run | | | | | | | `make pnr PHC_UNIT=phc_rrp` |
 | scheduler write queue | `phc_sch_wq` | not run | | | | | | | `make pnr PHC_UNIT=phc_sch_wq` |
 | scheduler read queue | `phc_sch_rq` | not run | | | | | | | `make pnr PHC_UNIT=phc_sch_rq` |
@@ -151,8 +151,11 @@ lowers the routing layer adjustment of the units with RAM macros to 20%, which n
 
 The refresh engine, the power unit and the register file were laid out from an earlier RTL with the port
 delays taken from the ideal clock edge and an earlier form of the hold repair, and have not been rerun.
-The tracker's first run was cut short in its last routing iterations with two violations left, and its
-second run was stopped to give the front end's run the machine.
+The tracker's run with the current constraints meets setup and hold but ends with two metal spacing
+violations on M5 at the bottom edge of the die, between the clock pin and the table-input pins placed on
+the neighbouring tracks (`phc_fpu_tbl[247]` and `[248]`). Its first run, with the earlier constraints,
+stopped in the same place with two violations left. The pins go on every track
+(`PLACE_PINS_ARGS` in `syn/asap7/config.mk`), and the clock pin needs room of its own.
 
 ## Known issues
 
@@ -163,8 +166,9 @@ while layout is incomplete.
   an earlier RTL and earlier constraints. The front end misses hold at the fast corner by 50.8 ps at a RAM
   macro's address pins (best of three runs, see Layout), and the change meant to fix it (one clock leaf
   buffer per macro, measured only up to global routing on a copy of a placement, where the worst hold at the
-  macro pins went from -138.7 ps to -6.4 ps) has not been through a whole run. The tracker has no finished
-  run, and the read return path, the two scheduler queues and the scheduler have not been run. Timing of
+  macro pins went from -138.7 ps to -6.4 ps) has not been through a whole run. The tracker meets setup
+  and hold but has two routing violations next to its clock pin (best of two runs, see Layout). The read
+  return path, the two scheduler queues and the scheduler have not been run. Timing of
   those units comes from `make synth` before placement, with zero wire load after fanout buffering.
 - Hold repair adds many buffers, because the 50 ps clock uncertainty applies to hold as well: 2,641 hold
   buffers after clock tree synthesis in the front end's third run, and 4,028 of the power unit's 8,837 cells
