@@ -90,7 +90,7 @@ Peak is one 512-bit R beat per cycle.
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement | not negative | +375.7 ps | `make synth` |
 | cells and flops of the whole design | | 239,200 and 24,120 | `make synth` |
-| synthesized netlist, one top-level test | passes | `smoke` seed 1 passed on the netlist of an earlier RTL, before the scheduler's batch holds, the queue wrappers and the power-unit fixes (67,111 cycles, 10 checks, 18 minutes with six jobs), and `rand_mixed` seed 11 on an older one; not yet run on the current netlist | `make gate-sim` |
+| synthesized netlist, one top-level test | passes | `smoke` seed 1 passes on the netlist of the current RTL (67,111 cycles, 10 checks, 28 minutes with four jobs, build included); `rand_mixed` seed 11 passed, run by hand, on the netlist of an older RTL | `make gate-sim` |
 | synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release, on the netlist of the current RTL | `make gate-x` |
 
 With the reference device's short tFAW and tRRD, random 64-byte reads are limited by the data bus and not
@@ -208,9 +208,6 @@ while layout is incomplete.
   top of the specification's limit.
 - The planted-fault table holds 13 faults in control logic and 17 in data logic against half in each. Rows
   leave the table only when their line is gone, so the split stays as drawn.
-- `make gate-sim` last ran on the netlist of the RTL before the scheduler's batch holds, the queue wrappers,
-  the clock-change acknowledge reset and the refresh run in the drain cycle. `make synth` and `make gate-x`
-  ran on the current RTL.
 - Synthesis of the scheduler's layout run takes the queues from the liberty files of their abstracts, and
   the slang frontend does not compare a liberty pin's width with the RTL port, so a stale abstract would not
   be noticed there.
