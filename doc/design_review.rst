@@ -278,3 +278,12 @@ recorded here in the same form.
        wait bound counts MIN_BATCH + 1 columns in each batch and holds for every MIN_BATCH.
      - ``promoted_read_bg_stream``; the wait-bound assertions of the scheduler checker
      - passes
+   * - D11
+     - With REF_CONT.ON 1 and OFF 0 in all-bank mode at P 3, continuous mode turned off a cycle after the
+       claimed REFab that brought the debt to 0, because the hysteresis read the registered debt. A new claim
+       was raised in that cycle at debt 0, the idle block entered power-down with it pending, and the claim
+       waited through power-down past the forced-close bound.
+     - high
+     - The hysteresis reads the next debt, so continuous mode is off in the first cycle at OFF.
+     - ``soak_pd_cont_off_zero`` (seed 441), ``soak_power_states_off_nonneg``
+     - passes

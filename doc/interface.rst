@@ -793,7 +793,8 @@ Continuous mode
 ~~~~~~~~~~~~~~~
 
 When REF_CTRL.CONT_EN is set, continuous mode turns on when the debt reaches REF_CONT.ON and off when it
-falls to REF_CONT.OFF. While it is on, every refresh is claimed.
+falls to REF_CONT.OFF. Both changes take effect in the first cycle of the new debt, so the REF that brings
+the debt to OFF is the last one claimed in continuous mode. While the mode is on, every refresh is claimed.
 
 Per-bank order
 ~~~~~~~~~~~~~~

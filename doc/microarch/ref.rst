@@ -34,7 +34,8 @@ The count runs while ``phc_fpu_ref_run`` is high and ticks when it reaches the p
 is N − 1, or (N − 1) >> 1 while the synchronized temperature flag is high. Because the comparison is at or
 past, a flag that rises late in an interval gives a tick at once. Each tick adds one to the debt and each
 granted REF subtracts one. ``phc_fpu_ref_restart`` clears the count, the debt and continuous mode, and keeps
-the round record.
+the round record. The continuous-mode flag is updated from the next debt rather than the registered one, so
+it never lags the debt by a cycle and no claim is raised at a debt that has already reached REF_CONT.OFF.
 
 Request flow
 ------------

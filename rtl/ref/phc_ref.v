@@ -203,13 +203,15 @@ module phc_ref (
       end
 
       // continuous mode hysteresis
+      // the mode follows the next debt, so it is already off in the first cycle at OFF and no claim
+      // is raised there
       phc_ref_cnt_cont_q <= 1'b0;
       if (phc_fpu_ref_restart || !phc_ref_cont_en) begin
         phc_ref_cont_q <= 1'b0;
-      end else if (!phc_ref_cont_q && (phc_ref_debt_q >= phc_ref_cont_on)) begin
+      end else if (!phc_ref_cont_q && (phc_ref_debt_step >= phc_ref_cont_on)) begin
         phc_ref_cont_q <= 1'b1;
         phc_ref_cnt_cont_q <= 1'b1;
-      end else if (phc_ref_cont_q && (phc_ref_debt_q <= phc_ref_cont_off)) begin
+      end else if (phc_ref_cont_q && (phc_ref_debt_step <= phc_ref_cont_off)) begin
         phc_ref_cont_q <= 1'b0;
       end
 
