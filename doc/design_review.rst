@@ -287,3 +287,15 @@ recorded here in the same form.
      - The hysteresis reads the next debt, so continuous mode is off in the first cycle at OFF.
      - ``soak_pd_cont_off_zero`` (seed 441), ``soak_power_states_off_nonneg``
      - passes
+   * - D12
+     - With continuous mode on below zero (per-bank, P 4, pull-in 4, OFF −4), the REF that left the debt at
+       −1 was followed by a new claim and power-down entry in the same cycle, and the claim waited through
+       power-down past the forced-close bound. The register constraint that asked for ON of at least 1 with
+       power-down did not prevent a claim at entry.
+     - high
+     - A held claim is part of the idle condition. Power-down entry, PDE and PDX also read the claim flags
+       directly, so a claim raised in the cycle of the decision cancels the entry and one raised after PDE
+       ends power-down once tPD allows. The register constraint is removed. The tPD + tXP term of D8 still
+       covers a claim raised just after PDE.
+     - ``soak_pd_hysteresis`` (seed 441), ``soak_power_states``
+     - passes

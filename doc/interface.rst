@@ -838,18 +838,19 @@ Idle power-down
 
 The block is idle in a cycle in which no AWVALID, WVALID or ARVALID is high at the port, the front end holds
 no work in its FIFOs, burst generators or pipeline stages, both queues, write data sequencers and
-issued-read FIFOs are empty, and both refresh debts are zero or below. The idle condition is registered
-once before use.
+issued-read FIFOs are empty, both refresh debts are zero or below and neither refresh engine holds a claim.
+The idle condition is registered once before use.
 
 With PD.EN set, power-down is entered when the registered idle condition has held for PD.IDLE consecutive
-cycles and no switch is pending. The schedulers stop in that cycle, and PDE is issued on both
-pseudo-channels once its timing rules allow. If the block stops being idle before PDE issues, it returns to
-normal operation without a PDE. Banks may remain open through power-down.
+cycles, no switch is pending and no claim is held in that cycle. The schedulers stop in that cycle, and PDE
+is issued on both pseudo-channels once its timing rules allow. If the block stops being idle or a claim is
+raised before PDE issues, it returns to normal operation without a PDE. Banks may remain open through
+power-down.
 
-Power-down ends when the registered idle condition fails, for example through a valid at the port, a unit
-in the front end or a queue, a refresh debt reaching one, or a switch request. PDX is issued on both
-pseudo-channels once tPD has passed since PDE, and the next command follows tXP later. The AXI port stays
-open during power-down.
+Power-down ends in the first cycle in which a claim is held or the registered idle condition fails, for
+example through a valid at the port, a unit in the front end or a queue, a refresh debt reaching one, or a
+switch request. PDX is issued on both pseudo-channels once tPD has passed since PDE, and the next command
+follows tXP later. The AXI port stays open during power-down.
 
 
 Register map
@@ -1533,14 +1534,11 @@ holds for the reset values at all three points.
    * - Per-bank refresh recovery
      - tRFCpb < (16 − P − pull-in − 1) × ((tREFIpb − 1) >> 1), so that a round of 16 REFpb can never
        come back to a bank that is still inside tRFCpb
-   * - Power-down with continuous refresh
-     - REF_CONT enable threshold ≥ 1 when power-down is enabled, so that no claim is pending at debt 0
-       while the schedulers are held
 
 The debt bound states that the halved interval exceeds the longest claim, so at most one tick can arrive
 while a claim is served and the debt never passes P. E is tPD + tXP when PD.EN is set and zero otherwise,
-because a tick during power-down raises a claim that must wait for PDX, which may come up to tPD after
-PDE, and then for tXP. tRFCpb is absent from the per-bank bound because a
+because a claim raised during power-down must wait for PDX, which may come up to tPD after PDE, and
+then for tXP. tRFCpb is absent from the per-bank bound because a
 REFpb blocks only its own bank and the next REFpb goes to another bank. Other banks keep taking ACTs during
 a per-bank claim, and the scheduler may issue one in the cycle before the claimed REFpb would be ready. That
 ACT delays the REFpb by up to tRRD_S − 1 cycles beyond tRP after the forced PRE, so the per-bank bound

@@ -31,6 +31,11 @@ raised in the cycle of the decision, so no command of that cycle can meet the PD
 fails before PDE issues, the unit returns to normal operation. PDX waits for the idle condition to fail and
 for the tracker's PDX readiness.
 
+A refresh claim is part of the idle condition, and because the registered condition sees it a cycle late,
+the decision, the PDE and the PDX also read the claim flags of both engines directly. A claim raised in the
+cycle of the decision therefore cancels the entry, and one raised after PDE ends power-down as soon as tPD
+allows.
+
 Every command the unit issues (MRS, PREA, PDE, PDX, SRE, SRX) goes to both schedulers in the same cycle, and
 only when the tracker of both pseudo-channels allows it. The schedulers grant it unconditionally.
 

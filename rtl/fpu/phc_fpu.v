@@ -28,6 +28,7 @@ module phc_fpu (
     phc_sch_empty,
     phc_rrp_irf_empty,
     phc_ref_debt,
+    phc_ref_claimed,
     phc_clk_ack_sync,
     phc_clk_ack_point,
     phc_clk_req,
@@ -75,6 +76,7 @@ module phc_fpu (
   input wire [1:0] phc_sch_empty;
   input wire [1:0] phc_rrp_irf_empty;
   input wire [9:0] phc_ref_debt;
+  input wire [1:0] phc_ref_claimed;
   input wire phc_clk_ack_sync;
   input wire [1:0] phc_clk_ack_point;
   output wire phc_clk_req;
@@ -148,16 +150,19 @@ module phc_fpu (
   wire phc_fpu_empty = (&phc_sch_empty) && (&phc_rrp_irf_empty) && phc_fpu_debt0_paid &&
       phc_fpu_debt1_paid;
   wire phc_fpu_drain_now = phc_fe_quiet && phc_fpu_empty;
-  wire phc_fpu_idle_now = !phc_fe_port_valid && !phc_fe_busy && phc_fpu_empty;
+  wire phc_fpu_claim = |phc_ref_claimed;
+  wire phc_fpu_idle_now = !phc_fe_port_valid && !phc_fe_busy && phc_fpu_empty && !phc_fpu_claim;
 
   // producers register their flags with different lags, so the drain must hold two cycles running
   wire phc_fpu_drain_done = (phc_fpu_state_q == S_DRAIN) && (phc_fpu_drain_wait_q == DRAIN_SETTLE) &&
       phc_fpu_drain_q && phc_fpu_drain_now;
 
   wire [PHC_C_PD_IDLE_W:0] phc_fpu_idle_seen = {1'b0, phc_fpu_idle_cnt_q} + 1'b1;
+  // the idle condition sees a claim a cycle late, so entry and exit also read the claim itself
   wire phc_fpu_pd_start = (phc_fpu_state_q == S_RUN) && !phc_fpu_switch_pending_q &&
-      phc_fpu_pd_en && phc_fpu_idle_q && (phc_fpu_idle_seen >= {1'b0, phc_fpu_pd_idle});
-  wire phc_fpu_pd_leave = !phc_fpu_idle_q || phc_fpu_switch_pending_q;
+      phc_fpu_pd_en && phc_fpu_idle_q && !phc_fpu_claim &&
+      (phc_fpu_idle_seen >= {1'b0, phc_fpu_pd_idle});
+  wire phc_fpu_pd_leave = !phc_fpu_idle_q || phc_fpu_switch_pending_q || phc_fpu_claim;
 
   // hold takes effect in the cycle of the decision
   wire phc_fpu_hold = phc_fpu_hold_q || phc_fpu_pd_start || phc_fpu_drain_done;

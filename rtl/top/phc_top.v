@@ -182,6 +182,7 @@ module phc_top (
   wire [1:0] phc_btt_mrs_ok;
   wire [1:0] phc_btt_prea_ok;
   wire [9:0] phc_ref_debt;
+  wire [1:0] phc_ref_claimed;
   wire [1:0] phc_ref_cnt_refab;
   wire [1:0] phc_ref_cnt_refpb;
   wire [1:0] phc_ref_cnt_force;
@@ -253,6 +254,7 @@ module phc_top (
       .phc_sch_empty        (phc_sch_empty),
       .phc_rrp_irf_empty    (phc_rrp_irf_empty),
       .phc_ref_debt         (phc_ref_debt),
+      .phc_ref_claimed      (phc_ref_claimed),
       .phc_clk_ack_sync     (phc_top_clk_ack),
       .phc_clk_ack_point    (phc_clk_ack_point),
       .phc_clk_req          (phc_clk_req),
@@ -385,6 +387,8 @@ module phc_top (
       wire [1:0] phc_ref_req_bg;
       wire [1:0] phc_ref_req_ba;
       wire phc_ref_req_urgent;
+
+      assign phc_ref_claimed[pc] = |phc_ref_claim;
 
       phc_sch u_sch (
           .clk                (clk),
