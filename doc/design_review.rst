@@ -299,3 +299,16 @@ recorded here in the same form.
        covers a claim raised just after PDE.
      - ``soak_pd_hysteresis`` (seed 441), ``soak_power_states``
      - passes
+   * - D13
+     - After a switch to a table with tXS 102 and tMRD 7 (158 cycles from SRX to the end of the MRS writes),
+       per-bank refresh at P 3 and pull-in 2 with the temperature flag high left a bank unrefreshed 5 ns past
+       the device model's limit. The refresh interval stopped until the end of the switch, although the
+       device leaves self-refresh at SRX and counts its retention from there.
+     - high
+     - The intervals restart with zero debt at SRX and at device reset release. Until tMRD after MR7 the
+       engine raises no claim, ticks add to the debt up to P − 1 and a later tick is dropped, so the first
+       claim meets the debt bound. The schedulers stay held for tMRD after MR7, so that claim finds every
+       command allowed. A new register constraint keeps the dropped ticks within the pull-in bound.
+     - ``soak_everything_off_nonneg`` (seed 4004) and ``soak_everything_off_pos`` (seed 9107), which failed
+       on the earlier design; exit-phase assertions of the refresh checker
+     - passes

@@ -78,10 +78,10 @@ initialization therefore runs this sequence:
    configuration registers as they are at that moment.
 2. The device reset stays asserted for at least INIT.RESET_HOLD cycles after the handshake completes, and
    is then released.
-3. The block writes mode registers MR0 to MR7 of the active table in index order, with MRS commands on both
-   pseudo-channels.
-4. The refresh engines start with zero debt, the AXI port opens and STATUS.INIT_DONE is set. AWREADY and
-   ARREADY can be high from the first cycle in which STATUS.INIT_DONE reads 1.
+3. The refresh intervals restart with zero debt at the release. The block writes mode registers MR0 to MR7
+   of the active table in index order, with MRS commands on both pseudo-channels.
+4. tMRD after MR7, refresh starts, the AXI port opens and STATUS.INIT_DONE is set. AWREADY and ARREADY can
+   be high from the first cycle in which STATUS.INIT_DONE reads 1.
 
 Clock-change handshake
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -763,8 +763,14 @@ The table fields tREFIab and tREFIpb hold the rounded-up cycle count N of the in
 ticks every N − 1 cycles, which is shorter than the nanosecond interval because N is rounded up. While the
 synchronized temperature flag is high it ticks every (N − 1) >> 1 cycles. If the flag rises when the
 running count has already reached the half interval, the engine ticks in the first cycle the synchronized
-flag is high and restarts the count. The interval runs from the end of initialization, also during
-power-down, and stops from the completion of a frequency-switch drain until the end of that switch.
+flag is high and restarts the count.
+
+The device counts its retention from the release of its reset and from SRX, so the interval restarts there.
+It runs from then on, also during power-down, until the completion of the next frequency-switch drain, and
+stops from that cycle until SRX. No refresh can issue between the restart and tMRD after MR7, because tXS
+and the mode-register writes come first. In that time the engine raises no claim and no request, ticks add
+to the debt as usual, and a tick that would take the debt to P is dropped, so that the claim raised when
+refresh starts still meets the debt bound.
 
 Debt
 ~~~~
@@ -772,8 +778,8 @@ Debt
 Each tick adds one to the refresh debt and each REFab (all-bank mode) or REFpb (per-bank mode) subtracts
 one. The debt ranges from minus the pull-in bound (REF_CTRL.PULL) to the postpone bound P (REF_CTRL.POST).
 A REF is permitted while the debt is above minus the pull-in bound. Under the `Register constraints`_ the
-debt never exceeds P. Every configuration load sets the debt to zero and restarts the interval. DEBT shows
-both debts.
+debt never exceeds P. The restart of the interval at device reset release and at SRX, which follow every
+configuration load, sets the debt to zero. DEBT shows both debts.
 
 Opportunistic refresh and claims
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -830,8 +836,9 @@ configuration without a clock change. The sequence is:
 3. The schedulers stop. PREA and then SRE are issued on both pseudo-channels.
 4. After tCKESR the clock-change handshake runs with the target point. Its grant is a configuration load,
    and STATUS.POINT changes to the target.
-5. SRX is issued, and after tXS of the new table the block writes MR0 to MR7 of the new table.
-6. The refresh intervals restart with zero debt, the front end reopens and STATUS.SWITCH_BUSY clears.
+5. SRX is issued and the refresh intervals restart with zero debt. After tXS of the new table the block
+   writes MR0 to MR7 of the new table.
+6. tMRD after MR7, refresh starts, the front end reopens and STATUS.SWITCH_BUSY clears.
 
 Idle power-down
 ~~~~~~~~~~~~~~~
@@ -1534,6 +1541,9 @@ holds for the reset values at all three points.
    * - Per-bank refresh recovery
      - tRFCpb < (16 − P − pull-in − 1) × ((tREFIpb − 1) >> 1), so that a round of 16 REFpb can never
        come back to a bank that is still inside tRFCpb
+   * - Refresh start after SRX
+     - tXS + 8 × tMRD < (P + pull-in) × ((tREFI − 1) >> 1), with tREFIab or tREFIpb of the mode in use,
+       for every table used in that mode
 
 The debt bound states that the halved interval exceeds the longest claim, so at most one tick can arrive
 while a claim is served and the debt never passes P. E is tPD + tXP when PD.EN is set and zero otherwise,
@@ -1544,6 +1554,10 @@ a per-bank claim, and the scheduler may issue one in the cycle before the claime
 ACT delays the REFpb by up to tRRD_S − 1 cycles beyond tRP after the forced PRE, so the per-bank bound
 contains max(tRREFD, tRRD_S). A REFpb waits for tRREFD only when the claim starts right after the previous
 REFpb, and then no ACT to another bank can issue before that spacing has passed.
+
+The refresh start constraint keeps the ticks dropped between SRX (or device reset release) and the start of
+refresh within the pull-in bound, so every bank is refreshed no later, counted from SRX, than after a run of
+REFs pulled in to that bound. It uses the halved interval because the temperature flag can be high.
 
 
 Errors

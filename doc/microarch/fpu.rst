@@ -17,14 +17,21 @@ Sequences
 ---------
 
 Initialization holds the device reset and runs the handshake to point 0. It then counts down the reset
-hold, pulses ``phc_fpu_btt_reset``, releases the device reset and issues MR0 to MR7. It ends by restarting
-the refresh engines, releasing the schedulers and opening the front end.
+hold, pulses ``phc_fpu_btt_reset``, releases the device reset and issues MR0 to MR7. It ends tMRD after MR7
+by starting the refresh engines, releasing the schedulers and opening the front end.
 
 A switch request is taken in normal operation. The unit freezes the front end, waits for the drain
 condition in two consecutive cycles (and at least three cycles after the freeze, to let every producer's
 registered flag settle), holds the schedulers and stops the refresh engines. Both take effect in the cycle
 that completes the drain, so no command issues and no refresh tick counts in it. It then issues PREA and SRE,
-waits for tCKESR, runs the handshake to the target, issues SRX and the mode-register writes, and reopens.
+waits for tCKESR, runs the handshake to the target, issues SRX and the mode-register writes, and reopens
+tMRD after MR7.
+
+The device counts its retention from reset release and from SRX. At both the unit pulses
+``phc_fpu_ref_restart`` and raises ``phc_fpu_ref_exit``, which lets the refresh intervals count while no
+refresh can issue. Exit ends, and ``phc_fpu_ref_run`` rises, when the tracker allows an MRS again after MR7,
+which is tMRD later because every bank is closed and nothing else is issued. The schedulers are held until
+then as well, since tMRD binds every command.
 
 Power-down is decided from the registered idle condition and an idle counter. The hold to the schedulers is
 raised in the cycle of the decision, so no command of that cycle can meet the PDE. If the idle condition

@@ -30,7 +30,9 @@ State
 Interval and debt
 -----------------
 
-The count runs while ``phc_fpu_ref_run`` is high and ticks when it reaches the period minus one. The period
+The count runs while ``phc_fpu_ref_run`` or ``phc_fpu_ref_exit`` is high and ticks when it reaches the
+period minus one. While only ``phc_fpu_ref_exit`` is high the engine raises no claim or request, and a tick
+that would take the debt to P restarts the count without adding to the debt. The period
 is N − 1, or (N − 1) >> 1 while the synchronized temperature flag is high. Because the comparison is at or
 past, a flag that rises late in an interval gives a tick at once. Each tick adds one to the debt and each
 granted REF subtracts one. ``phc_fpu_ref_restart`` clears the count, the debt and continuous mode, and keeps

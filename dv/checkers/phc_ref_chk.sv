@@ -5,6 +5,7 @@ module phc_ref_chk (
     phc_fpu_cfg,
     phc_fpu_ref_run,
     phc_fpu_ref_restart,
+    phc_fpu_ref_exit,
     phc_btt_bank_open,
     phc_sch_ref_grant,
     phc_ref_claim,
@@ -32,6 +33,7 @@ module phc_ref_chk (
   /* verilator lint_on UNUSEDSIGNAL */
   input logic phc_fpu_ref_run;
   input logic phc_fpu_ref_restart;
+  input logic phc_fpu_ref_exit;
   input logic [PHC_NUM_BANK-1:0] phc_btt_bank_open;
   input logic phc_sch_ref_grant;
   input logic [PHC_NUM_BANK-1:0] phc_ref_claim;
@@ -93,8 +95,17 @@ module phc_ref_chk (
   // debt bound, while refresh runs under one configuration
   a_debt_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      phc_fpu_ref_run && !phc_fpu_ref_restart |->
+      (phc_fpu_ref_run || phc_fpu_ref_exit) && !phc_fpu_ref_restart |->
       phc_chk_debt <= phc_chk_post && phc_chk_debt >= -phc_chk_pull);
+
+  // interval without refresh after reset release or SRX
+  a_exit_below_post :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phc_fpu_ref_exit && !phc_fpu_ref_restart && (phc_chk_mode != PHC_REF_OFF) |->
+      phc_chk_debt < phc_chk_post);
+  a_exit_no_claim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phc_fpu_ref_exit |-> !phc_chk_claimed && !phc_ref_req_valid);
 
   // forced-close progress
   a_claim_progress :
@@ -137,6 +148,7 @@ bind phc_ref phc_ref_chk u_phc_ref_chk (
     .phc_fpu_cfg        (phc_fpu_cfg),
     .phc_fpu_ref_run    (phc_fpu_ref_run),
     .phc_fpu_ref_restart(phc_fpu_ref_restart),
+    .phc_fpu_ref_exit   (phc_fpu_ref_exit),
     .phc_btt_bank_open  (phc_btt_bank_open),
     .phc_sch_ref_grant  (phc_sch_ref_grant),
     .phc_ref_claim      (phc_ref_claim),

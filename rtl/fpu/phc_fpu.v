@@ -12,6 +12,7 @@ module phc_fpu (
     phc_fpu_sch_hold,
     phc_fpu_ref_run,
     phc_fpu_ref_restart,
+    phc_fpu_ref_exit,
     phc_fpu_btt_reset,
     phc_fpu_row_valid,
     phc_fpu_row_type,
@@ -60,6 +61,7 @@ module phc_fpu (
   output wire phc_fpu_sch_hold;
   output wire phc_fpu_ref_run;
   output wire phc_fpu_ref_restart;
+  output wire phc_fpu_ref_exit;
   output wire phc_fpu_btt_reset;
   output wire phc_fpu_row_valid;
   output wire [3:0] phc_fpu_row_type;
@@ -121,6 +123,7 @@ module phc_fpu (
   reg phc_fpu_hold_q;
   reg phc_fpu_ref_run_q;
   reg phc_fpu_ref_restart_q;
+  reg phc_fpu_ref_exit_q;
   reg phc_fpu_btt_reset_q;
   reg phc_fpu_dev_reset_n_q;
   reg phc_fpu_init_done_q;
@@ -131,6 +134,7 @@ module phc_fpu (
   reg [1:0] phc_fpu_hs_q;
   reg [PHC_C_RESET_HOLD_W-1:0] phc_fpu_hold_cnt_q;
   reg [2:0] phc_fpu_mr_idx_q;
+  reg phc_fpu_mr_done_q;
   reg [1:0] phc_fpu_drain_wait_q;
   reg phc_fpu_drain_q;
   reg phc_fpu_idle_q;
@@ -196,7 +200,7 @@ module phc_fpu (
     phc_fpu_cmd_type = PHC_ROW_MRS;
     case (phc_fpu_state_q)
       S_MRS: begin
-        phc_fpu_cmd = &phc_btt_mrs_ok;
+        phc_fpu_cmd = !phc_fpu_mr_done_q && (&phc_btt_mrs_ok);
         phc_fpu_cmd_type = PHC_ROW_MRS;
       end
       S_PREA: begin
@@ -239,6 +243,7 @@ module phc_fpu (
       phc_fpu_hold_q <= 1'b1;
       phc_fpu_ref_run_q <= 1'b0;
       phc_fpu_ref_restart_q <= 1'b0;
+      phc_fpu_ref_exit_q <= 1'b0;
       phc_fpu_btt_reset_q <= 1'b0;
       phc_fpu_dev_reset_n_q <= 1'b0;
       phc_fpu_init_done_q <= 1'b0;
@@ -249,6 +254,7 @@ module phc_fpu (
       phc_fpu_hs_q <= HS_IDLE;
       phc_fpu_hold_cnt_q <= {PHC_C_RESET_HOLD_W{1'b0}};
       phc_fpu_mr_idx_q <= 3'd0;
+      phc_fpu_mr_done_q <= 1'b0;
       phc_fpu_drain_wait_q <= 2'd0;
     end else begin
       phc_fpu_ref_restart_q <= 1'b0;
@@ -307,23 +313,34 @@ module phc_fpu (
           end
         end
 
+        // the device counts its retention from reset release and from SRX, so the refresh intervals
+        // restart there and run through the mode-register writes
         S_INIT_RELEASE: begin
           phc_fpu_dev_reset_n_q <= 1'b1;
+          phc_fpu_ref_restart_q <= 1'b1;
+          phc_fpu_ref_exit_q <= 1'b1;
           phc_fpu_mr_idx_q <= 3'd0;
           phc_fpu_state_q <= S_MRS;
         end
 
+        // the schedulers stay held for tMRD after MR7, so a claim raised at the start of refresh finds
+        // every command allowed
         S_MRS: begin
-          if (phc_fpu_issue) begin
-            phc_fpu_mr_idx_q <= phc_fpu_mr_idx_q + 3'd1;
-            if (phc_fpu_mr_idx_q == MR_LAST) begin
-              phc_fpu_ref_restart_q <= 1'b1;
+          if (phc_fpu_mr_done_q) begin
+            if (&phc_btt_mrs_ok) begin
+              phc_fpu_mr_done_q <= 1'b0;
+              phc_fpu_ref_exit_q <= 1'b0;
               phc_fpu_ref_run_q <= 1'b1;
               phc_fpu_hold_q <= 1'b0;
               phc_fpu_fe_enable_q <= 1'b1;
               phc_fpu_init_done_q <= 1'b1;
               phc_fpu_switching_q <= 1'b0;
               phc_fpu_state_q <= S_RUN;
+            end
+          end else if (phc_fpu_issue) begin
+            phc_fpu_mr_idx_q <= phc_fpu_mr_idx_q + 3'd1;
+            if (phc_fpu_mr_idx_q == MR_LAST) begin
+              phc_fpu_mr_done_q <= 1'b1;
             end
           end
         end
@@ -375,6 +392,8 @@ module phc_fpu (
         S_SRX: begin
           if (phc_fpu_issue) begin
             phc_fpu_sr_q <= 1'b0;
+            phc_fpu_ref_restart_q <= 1'b1;
+            phc_fpu_ref_exit_q <= 1'b1;
             phc_fpu_mr_idx_q <= 3'd0;
             phc_fpu_state_q <= S_MRS;
           end
@@ -432,6 +451,7 @@ module phc_fpu (
   // self-refresh. the drain decision is built from registered flags and already drives the hold.
   assign phc_fpu_ref_run = phc_fpu_ref_run_q && !phc_fpu_drain_done;
   assign phc_fpu_ref_restart = phc_fpu_ref_restart_q;
+  assign phc_fpu_ref_exit = phc_fpu_ref_exit_q;
   assign phc_fpu_btt_reset = phc_fpu_btt_reset_q;
   assign phc_fpu_row_valid = phc_fpu_issue;
   assign phc_fpu_row_type = phc_fpu_cmd_type;

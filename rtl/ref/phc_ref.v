@@ -5,6 +5,7 @@ module phc_ref (
     phc_fpu_cfg,
     phc_fpu_ref_run,
     phc_fpu_ref_restart,
+    phc_fpu_ref_exit,
     phc_temp_hot,
     phc_btt_bank_open,
     phc_btt_refpb_ok,
@@ -42,6 +43,7 @@ module phc_ref (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire phc_fpu_ref_run;
   input wire phc_fpu_ref_restart;
+  input wire phc_fpu_ref_exit;
   input wire phc_temp_hot;
   input wire [PHC_NUM_BANK-1:0] phc_btt_bank_open;
   input wire [PHC_NUM_BANK-1:0] phc_btt_refpb_ok;
@@ -65,6 +67,7 @@ module phc_ref (
 
   localparam integer INTERVAL_W = PHC_T_REFIAB_W;
   localparam [PHC_DEBT_W-1:0] DEBT_TOP = {1'b0, {(PHC_DEBT_W - 1) {1'b1}}};
+  localparam signed [PHC_DEBT_W:0] DEBT_ONE = 1;
   localparam [PHC_NUM_BANK-1:0] ALL_BANKS = {PHC_NUM_BANK{1'b1}};
 
   // configuration fields
@@ -83,6 +86,8 @@ module phc_ref (
   wire phc_ref_all_bank = (phc_ref_mode == PHC_REF_ALL_BANK);
   wire phc_ref_enabled = phc_ref_per_bank || phc_ref_all_bank;
   wire phc_ref_active = phc_fpu_ref_run && !phc_fpu_ref_restart && phc_ref_enabled;
+  wire phc_ref_counting = (phc_fpu_ref_run || phc_fpu_ref_exit) && !phc_fpu_ref_restart &&
+      phc_ref_enabled;
 
   reg [INTERVAL_W-1:0] phc_ref_interval_q;
   reg signed [PHC_DEBT_W-1:0] phc_ref_debt_q;
@@ -113,12 +118,20 @@ module phc_ref (
 
   // the count is compared with at-or-past, so a flag rising late in an interval clamps it to the
   // half interval and ticks at once
-  wire phc_ref_tick = phc_ref_active && (phc_ref_interval_q >= phc_ref_period_last) &&
-      (phc_ref_debt_q != DEBT_TOP);
+  wire phc_ref_due = phc_ref_counting && (phc_ref_interval_q >= phc_ref_period_last);
 
   // debt bounds
   wire signed [PHC_DEBT_W:0] phc_ref_debt_wide = {phc_ref_debt_q[PHC_DEBT_W-1], phc_ref_debt_q};
   wire signed [PHC_DEBT_W:0] phc_ref_pull_wide = {2'b00, phc_ref_pull};
+  wire signed [PHC_DEBT_W:0] phc_ref_post_wide = {2'b00, phc_ref_post};
+
+  // no refresh can issue before the mode-register writes end, so a tick there that would take the
+  // debt to P is dropped and the first claim still meets the debt bound
+  wire phc_ref_drop = phc_ref_due && phc_fpu_ref_exit &&
+      (phc_ref_debt_wide + DEBT_ONE >= phc_ref_post_wide);
+  wire phc_ref_tick = phc_ref_due && !phc_ref_drop &&
+      (phc_ref_debt_q != DEBT_TOP);
+
   wire phc_ref_permitted = (phc_ref_debt_wide + phc_ref_pull_wide) > 0;
   wire [PHC_C_REF_POST_W-1:0] phc_ref_claim_level = (phc_ref_post > 4'd2) ?
       phc_ref_post - 1'b1 : 4'd1;
@@ -189,9 +202,9 @@ module phc_ref (
       phc_ref_cnt_cont_q <= 1'b0;
     end else begin
       // interval
-      if (phc_fpu_ref_restart || phc_ref_tick) begin
+      if (phc_fpu_ref_restart || phc_ref_tick || phc_ref_drop) begin
         phc_ref_interval_q <= {INTERVAL_W{1'b0}};
-      end else if (phc_ref_active) begin
+      end else if (phc_ref_counting) begin
         phc_ref_interval_q <= phc_ref_interval_q + 1'b1;
       end
 

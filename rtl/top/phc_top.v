@@ -125,6 +125,7 @@ module phc_top (
   wire phc_fpu_sch_hold;
   wire phc_fpu_ref_run;
   wire phc_fpu_ref_restart;
+  wire phc_fpu_ref_exit;
   wire phc_fpu_btt_reset;
   wire phc_fpu_row_valid;
   wire [3:0] phc_fpu_row_type;
@@ -238,6 +239,7 @@ module phc_top (
       .phc_fpu_sch_hold     (phc_fpu_sch_hold),
       .phc_fpu_ref_run      (phc_fpu_ref_run),
       .phc_fpu_ref_restart  (phc_fpu_ref_restart),
+      .phc_fpu_ref_exit     (phc_fpu_ref_exit),
       .phc_fpu_btt_reset    (phc_fpu_btt_reset),
       .phc_fpu_row_valid    (phc_fpu_row_valid),
       .phc_fpu_row_type     (phc_fpu_row_type),
@@ -500,6 +502,7 @@ module phc_top (
           .phc_fpu_cfg            (phc_fpu_cfg),
           .phc_fpu_ref_run        (phc_fpu_ref_run),
           .phc_fpu_ref_restart    (phc_fpu_ref_restart),
+          .phc_fpu_ref_exit       (phc_fpu_ref_exit),
           .phc_temp_hot           (phc_top_temp_hot),
           .phc_btt_bank_open      (phc_btt_bank_open),
           .phc_btt_refpb_ok       (phc_btt_refpb_ok),
