@@ -228,7 +228,13 @@ while layout is incomplete.
 - The refresh proofs hold at small sizes only (REFWAIT up to 3, tRFCab up to 7, tREFI up to 60 cycles, tRRD_S
   up to 3) by k-induction at depth 8, and they leave out the power unit's hold. The power-down term of the
   debt-bound register constraints is checked in simulation only (`pd_hold_debt_bound` and the refresh
-  checker).
+  checker). The proofs also hold `phc_fpu_ref_exit` low, so the interval that counts from device reset
+  release and SRX before refresh starts, with its dropped ticks, is checked only by the refresh checker in
+  simulation.
+- The random tables of the soak tests (tXS up to 150 and tMRD up to 10 at every point) and the limit table
+  of the switch tests (tXS 150, tMRD 10) do not keep the refresh start constraint of the specification in
+  per-bank mode, at point 2 even with P 8 and pull-in 4. A soak seed can therefore still report a per-bank
+  refresh gap after a switch. The test generators have not been changed to the constraint.
 - The read return path proofs hold at two slots per pseudo-channel and 1-bit IDs, the write side proofs at
   2-bit IDs, bursts of up to four beats and a B FIFO of four, and the scheduler queue proofs at DEPTH 4. At
   four slots per pseudo-channel and at DEPTH 8 the inductions did not finish within five and ten minutes.
