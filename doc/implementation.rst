@@ -45,6 +45,43 @@ Synthesis
 counts and times the netlist at the slow corner with zero wire load after fanout buffering
 (``syn/asap7/timing.tcl``). The netlist it leaves in ``build/synth`` is the one the gate-level checks run.
 
+The last run gave the cells and flops of each unit below. The two schedulers are two thirds of the cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Unit
+     - Cells
+     - Flops
+   * - scheduler (both)
+     - 158,899
+     - 10,920
+   * - read return path
+     - 29,181
+     - 5,266
+   * - tracker (both)
+     - 21,868
+     - 3,872
+   * - register file
+     - 8,565
+     - 1,394
+   * - front end
+     - 8,311
+     - 1,074
+   * - frequency and power unit
+     - 4,303
+     - 525
+   * - refresh engine (both)
+     - 2,519
+     - 252
+
+The worst path of the block runs from a refresh engine's registered request into the read queue's row-hit
+flags. The path from a registered pick into the tracker's PREA readiness has +631.1 ps and the ACT row-hit
+broadcast into the read queue +785.9 ps. The previous run, on the RTL before the registered switch drain and
+the refresh engine's interval lengths, had +257.5 ps from a scheduler's registered row command into the
+tracker's PREA readiness.
+
 Flops
 -----
 
@@ -316,3 +353,33 @@ with extracted parasitics (``syn/asap7/corners.tcl``). Cells are the placed stan
 cells and repair buffers included. Area is that of the cells and macros, and utilization is that area over
 the core area. ``make pnr-report`` prints the table of the README from the flow's reports and fails on a
 missing report, a line it cannot parse, an unrouted net, a routing violation or a negative slack.
+
+The power-down decision raises the schedulers' hold in its own cycle from the claim flags of both refresh
+engines (Frequency and power unit, Known limits). Layout unit by unit budgets that path through three units
+only as port delays. It meets timing in ``make synth``, which times the whole block. The switch drain
+decision is registered.
+
+Layout runs
+~~~~~~~~~~~
+
+The front end's layout figures are from its second run, before the change to one clock leaf buffer
+per RAM macro. Its hold miss, the best of three runs, is at the address pins of a write data buffer macro
+whose clock leaf wire was shared with a second macro, so after routing the macro's clock arrived about
+200 ps after the flops' instead of the estimated 78 ps. The fix, one leaf buffer per macro, has been
+measured only up to global routing on a copy of a placement, where the worst hold at the macro pins went
+from −138.7 ps to −6.4 ps. The third run, with the fix, stopped in global routing with two overflowing edges
+(one on M4, one on M6). The lower routing layer adjustment of the units with RAM macros (20%) has not been
+run yet.
+
+The tracker's two routing violations, the best of two runs, are metal spacing on M5 at the bottom edge of
+the die, between the clock pin and the table-input pins on the neighbouring tracks (``phc_fpu_tbl[247]``
+and ``[248]``). The tracker's pins now go on every other track, which has not been run.
+
+The refresh engine, the power unit, the register file and the tracker have changed RTL since their runs,
+and the first three were laid out with earlier constraints. The read return path's first run has been in
+detailed routing for more than two hours, with about 8,000 violations left after most of the first
+iteration. Its RTL has not changed since the run started. The read return path, the two scheduler queues
+and the scheduler have no layout result, and their timing comes from ``make synth`` only.
+
+Hold repair added 2,641 hold buffers after clock tree synthesis in the front end's third run, and its
+buffers made up 4,028 of the power unit's 8,837 cells in that unit's run.

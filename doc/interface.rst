@@ -459,6 +459,9 @@ Mapping registers take effect at a configuration load. A new mapping places ever
 data written before the load is not found afterwards. Software changes the mapping only when the memory
 contents can be discarded.
 
+A switch can load a new mapping while bursts cut by its freeze are still in the front end. Software must
+therefore change the mapping only with no AXI traffic outstanding.
+
 
 Ordering
 --------

@@ -127,6 +127,51 @@ The excluded bins are those that the interface specification or AXI4 rules out:
 * The debt reaches P only for P of one. A claim starts at max(P − 1, 1), and the debt-bound constraints make
   it end before the next tick, also across a power-down hold.
 
+The one exclusion from line and branch coverage is the register file's elaboration-time functions.
+
+Planted faults
+--------------
+
+``make mutants`` applies each of the 30 one-line faults of ``dv/mutants.tsv`` to a copy of the tree and runs
+the test named in its row, which ends at its first counted failure (``+STOP_AT_FAIL``). The untouched tree
+is built first (``make mutant-base``). Every copy compiles through one ccache in ``build/mutants/ccache``
+and is converted without Verilator's data-flow optimizer (``-fno-dfg``), so that a copy recompiles only the
+files of its faulty module.
+
+The table holds 14 faults in control logic and 16 in data logic. Rows leave the table only when their line
+is gone, so the split stays as drawn. Row 30 was drawn again from the tracker when the line of the earlier
+row 30, a data fault on the tracker's clear input, was removed. The new row is killed by the tracker unit
+testbench in ``make mutants``.
+
+Fault 1 reads the always-zero bit above the queue's valid vector, so it leaves the logic unchanged. Its row
+is proved equivalent by eqy (``formal/eqy/mutant1.eqy``) at DEPTH 4, where the changed term is the same as
+at every depth. At the product depths eqy splits the queue into about 12,800 partitions and needs over an
+hour, so the table's proof does not run there.
+
+Performance tests
+-----------------
+
+With the reference device's short tFAW and tRRD, random 64-byte reads are limited by the data bus and not
+by activations, which is why the random-read figure is close to the sequential one.
+
+Regression run
+--------------
+
+``make ci`` runs lint, elab, formal and ``make mutant-base``, the untouched tree's build for the planted
+faults, beside the test stage, each into its own log in ``build/ci``, because the builds of the test stage
+leave most cores idle. Coverage and the planted faults follow once all of these pass.
+
+The stage times of ``make ci`` in the README (Measured results) come from ``.ci/run`` in a fresh clone with
+an empty HOME, on an 8-core machine that was also running a layout, a full-size synthesis and the
+gate-level X check. The run was cut off by an outside stop while the planted faults ran, after every
+earlier stage had passed, and ``make mutants`` was then run again in the same clone with the same base
+build, where it passed.
+
+The run missed the aim of thirty minutes, mostly in the test stage and the planted faults. Most of the test
+stage's time goes to the constraint solver behind ``randomize()``, which took 70% of the CPU time of
+``decerr_mixed`` seed 41 and 89% of ``rand_mixed`` seed 11, with about 13 satisfiability checks for each
+call.
+
 Features and rules
 ------------------
 
@@ -513,5 +558,23 @@ the case happened are listed here.
 Known weaknesses
 ----------------
 
-The refresh proofs leave out the power unit's hold. The power-down term of the debt-bound constraints is
-checked in simulation only, by ``pd_hold_debt_bound`` and the refresh checker.
+The refresh proofs hold at small sizes only (REFWAIT up to 3, tRFCab up to 7, tREFI up to 60 cycles and tRRD_S
+up to 3). They leave out the power unit's hold. The power-down term of the debt-bound constraints is checked
+in simulation only, by ``pd_hold_debt_bound`` and the refresh checker. The debt bound, no claim or request
+during the exit phase after device reset release and SRX, and forced-close progress are proved with that phase
+(``phc_fpu_ref_exit``) as a free input that follows the power unit's sequence. The proofs assume that
+sequence, and only the refresh checker asserts it, in simulation (Refresh engine, Meeting the debt bound). The
+length of the phase is left free, so the refresh start constraint is not used and the first refresh gap after
+SRX is checked only by the device model. The proofs hold ``phc_fpu_ref_freeze`` low, so the stopped cycle of a
+switch drain is checked in simulation only.
+
+The switch drain tests (``dv/tests_drain.list``) sweep the switch request across the refresh tick grid.
+A tick cannot be seen at the ports, so how often one falls in the cycles of the drain decision is not
+counted. That a tick in the stopped cycle of a drain is not counted is checked only by the refresh
+checker's ``a_freeze_no_tick``.
+
+The wait bound past the age cap (Interface specification, Wait bound) is derived by reasoning and asserted
+by the scheduler checker in every test, but it is not proved. For a read linked to a queued write it counts
+the whole write queue as row misses, which is far above any wait seen. The starvation tests' own pass limit
+is tighter than that bound, by 29 cycles with the reset table of point 0 and MIN_BATCH 2. Every wait seen
+is far below both, and the scheduler checker asserts the specification's bound.
