@@ -287,7 +287,7 @@ recorded here in the same form.
      - high
      - The hysteresis reads the next debt, so continuous mode is off in the first cycle at OFF.
      - ``soak_pd_cont_off_zero`` (seed 441)
-     - the refresh checker passes, the test fails its own stimulus check (known issue)
+     - passes
    * - D12
      - With continuous mode on below zero (per-bank, P 4, pull-in 4, OFF −4), the REF that left the debt at
        −1 was followed by a new claim and power-down entry in the same cycle, and the claim waited through
@@ -299,8 +299,7 @@ recorded here in the same form.
        ends power-down once tPD allows. The register constraint is removed. The tPD + tXP term of D8 still
        covers a claim raised just after PDE.
      - ``soak_pd_hysteresis`` (seed 441), ``soak_power_states``
-     - ``soak_power_states`` passes, ``soak_pd_hysteresis`` passes the refresh checker and fails its own
-       stimulus check (known issue)
+     - passes
    * - D13
      - After a switch to a table with tXS 102 and tMRD 7 (158 cycles from SRX to the end of the MRS writes),
        per-bank refresh at P 3 and pull-in 2 with the temperature flag high left a bank unrefreshed 5 ns past
