@@ -27,7 +27,23 @@ all: lint elab test
 ci:
 	scripts/run_ci.sh $(BUILD)/ci
 
+# every RTL and include file, and the synthesis wrapper and macro model, as Verible formats them
+FORMAT_FILES := $(sort $(shell find rtl -name '*.v') $(wildcard rtl/include/*.vh syn/asap7/*.v syn/asap7/sim/*.v))
+
+# verible-verilog-format --verify exits 0 on a file it cannot parse and only reports the syntax error,
+# so any message fails the check as well as the exit code.
 lint:
+	@command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format not found"; exit 1; }
+	@status=0; \
+	for file in $(FORMAT_FILES); do \
+	  message=$$(verible-verilog-format --verify $$file 2>&1 > /dev/null); \
+	  if [ $$? -ne 0 ] || [ -n "$$message" ]; then \
+	    echo "format check failed: $$file"; \
+	    echo "$$message"; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module phc_top
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(SYN_F) $(MACRO_SIM) --top-module phc_top
 	slang --top phc_top -Irtl/include -f $(RTL_F) -q

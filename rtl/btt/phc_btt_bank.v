@@ -232,8 +232,7 @@ module phc_btt_bank (
   wire phc_btt_bank_usable_d;
 
   assign phc_btt_bank_closed_d = ~phc_btt_bank_active_d;
-  assign phc_btt_bank_usable_d = phc_btt_bank_active_d &
-      ~phc_btt_bank_pending_d;
+  assign phc_btt_bank_usable_d = phc_btt_bank_active_d & ~phc_btt_bank_pending_d;
 
   assign phc_btt_bank_idle_ready_d = phc_btt_bank_closed_d & phc_btt_bank_rp_ready_d &
       phc_btt_bank_rfcpb_ready_d;

@@ -50,7 +50,7 @@ faults follow once all of these pass.
 
 | stage | what runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the simulation and the synthesis build |
+| `make lint` | `verible-verilog-format --verify` (default options) on every RTL and include file and on the synthesis wrapper and macro model, then Verilator `-Wall` and slang on the simulation and the synthesis build |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | the reset-value check, the tracker unit testbench and the device-model self-test, then every top-level test list on the coverage build, with every bound checker; known issues (`dv/known_issues.list`) are reported and do not fail the stage |
 | `make formal` | every SymbiYosys task under `formal/` |
@@ -58,8 +58,9 @@ faults follow once all of these pass.
 | `make mutants` | the 30 planted faults of `dv/mutants.tsv`, each on a copy of the tree and run against its own test, which ends at its first counted failure (`+STOP_AT_FAIL`); the untouched tree is built first (`make mutant-base`) and every copy compiles through one ccache in `build/mutants/ccache`, converted without Verilator's data-flow optimizer (`-fno-dfg`) so that a copy recompiles only the files of its faulty module |
 
 `.ci/run` installs the Debian packages of the tools it finds missing (make, g++, Python, Verilator, z3,
-Yosys, coreutils), stops if slang is missing and calls `make ci`. SymbiYosys, eqy and the `read_slang` plugin
-of Yosys are not installed by it. Outside CI these targets are used:
+Yosys, coreutils, ccache), stops if slang is missing and calls `make ci`. Verible, SymbiYosys, eqy and the
+`read_slang` plugin of Yosys are not installed by it, and `make lint` fails without
+`verible-verilog-format`. Outside CI these targets are used:
 
 | target | what runs |
 |---|---|
@@ -73,7 +74,7 @@ of Yosys are not installed by it. Outside CI these targets are used:
 | `make pnr-report` | the layout table below from the flow's reports |
 
 The document Synthesis and layout describes the synthesis, layout and gate-level runs. Verilator 5.052 with
-z3 for `randomize()`, ccache, slang, Yosys with `read_slang`, SymbiYosys, eqy, Icarus 13 and the OpenROAD flow
+z3 for `randomize()`, ccache, slang, Verible, Yosys with `read_slang`, SymbiYosys, eqy, Icarus 13 and the OpenROAD flow
 in `$FLOW_HOME` are used. `NUM_CORES` limits the flow's threads.
 
 ## Measured results
