@@ -2,6 +2,11 @@
 SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
+# Yosys and slang size their thread pools from every core of the machine, whatever the CPU affinity
+export YOSYS_MAX_THREADS ?= $(JOBS)
+# threads of the OpenROAD flow
+NUM_CORES ?= $(JOBS)
+export NUM_CORES
 VERILATOR ?= verilator
 # Verilator options of the testbench build, which the planted-fault builds set
 VL_FLAGS ?=
@@ -46,8 +51,8 @@ lint:
 	exit $$status
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module phc_top
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(SYN_F) $(MACRO_SIM) --top-module phc_top
-	slang --top phc_top -Irtl/include -f $(RTL_F) -q
-	slang --top phc_top -Irtl/include -f $(SYN_F) $(MACRO_SIM) -q
+	slang --threads $(JOBS) --top phc_top -Irtl/include -f $(RTL_F) -q
+	slang --threads $(JOBS) --top phc_top -Irtl/include -f $(SYN_F) $(MACRO_SIM) -q
 
 TB_DEPS := $(shell find rtl dv/tb dv/checkers sw -name '*.v' -o -name '*.sv' -o -name '*.svh' -o -name '*.vh' -o -name '*.f' -o -name '*.c' -o -name '*.h')
 TESTS := $(BUILD)/tests
@@ -74,9 +79,9 @@ $(COV_BIN): $(TB_DEPS)
 	$(call tb_build,$(BUILD)/cov/obj,--coverage-line --coverage-user)
 
 # every test list on the coverage build, so that make coverage reads the data of these runs
-# The three builds go side by side, since the coverage build leaves most cores idle.
+# The three builds go side by side up to the job count, since the coverage build leaves cores idle.
 test:
-	$(MAKE) --no-print-directory -j3 $(COV_BIN) unit selftest
+	$(MAKE) --no-print-directory -j$(JOBS) $(COV_BIN) unit selftest
 	rm -rf $(TESTS)
 	mkdir -p $(TESTS)/cov
 	cat dv/tests.list dv/tests_*.list > $(BUILD)/all_tests.list
@@ -114,16 +119,18 @@ selftest:
 
 elab:
 	mkdir -p $(BUILD)
-	yosys -q -l $(BUILD)/elab.log -s scripts/elab.ys
+	yosys -q -l $(BUILD)/elab.log -p "read_slang --threads $(JOBS) -Irtl/include -f $(RTL_F) --top phc_top; \
+	  script scripts/elab.ys"
 
 # flop bits per unit and register group, before technology mapping
 flops:
 	mkdir -p $(BUILD)
-	yosys -q -l $(BUILD)/flops.log -p "script scripts/flops.ys; write_json $(BUILD)/flops.json"
+	yosys -q -l $(BUILD)/flops.log -p "read_slang --threads $(JOBS) -Irtl/include -f $(SYN_F) $(MACRO_SIM) \
+	  --top phc_top; script scripts/flops.ys; write_json $(BUILD)/flops.json"
 	scripts/flop_groups.py $(BUILD)/flops.json | tee $(BUILD)/flops.txt
 
 model:
-	scripts/run_model.sh $(BUILD)/model
+	scripts/run_model.sh $(BUILD)/model $(JOBS)
 
 formal:
 	scripts/run_formal.sh $(BUILD)/formal $(JOBS)

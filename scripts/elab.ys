@@ -1,4 +1,3 @@
-read_slang -Irtl/include -f rtl/phc_top.f --top phc_top
 hierarchy -check -top phc_top
 proc
 flatten

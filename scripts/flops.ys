@@ -1,4 +1,3 @@
-read_slang -Irtl/include -f syn/asap7/asap7.f syn/asap7/sim/fakeregfile_64x64.v --top phc_top
 hierarchy -top phc_top
 proc
 opt_clean

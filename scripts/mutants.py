@@ -95,7 +95,7 @@ def prove(config, root, copy):
     shutil.rmtree(gold, ignore_errors=True)
     shutil.copytree(Path(root, "rtl"), gold / "rtl")
     try:
-        result = subprocess.run(["eqy", "-f", "-j", "2", "-d", "eqy", str(Path(root, config))], cwd=copy,
+        result = subprocess.run(["eqy", "-f", "-j", "1", "-d", "eqy", str(Path(root, config))], cwd=copy,
                                 capture_output=True, text=True, timeout=1800)
     except subprocess.TimeoutExpired:
         print("time-out")

@@ -34,7 +34,7 @@ if [ "$mode" = base ]; then
   cp -r "$root/rtl" "$root/dv" "$root/scripts" "$root/sw" "$root/Makefile" "$base/"
   (cd "$base" && make -s tb BUILD="$base/build" JOBS="$jobs" VL_OPT=-O0 > "$base/build.log" 2>&1) &
   tb_pid=$!
-  (cd "$base" && make -s unit-btt BUILD="$base/build" JOBS=2 VL_OPT=-O0 > "$base/unit.log" 2>&1)
+  (cd "$base" && make -s unit-btt BUILD="$base/build" JOBS=1 VL_OPT=-O0 > "$base/unit.log" 2>&1)
   unit_rc=$?
   wait $tb_pid || { tail -40 "$base/build.log"; echo "mutants: the untouched tree does not build"; exit 1; }
   [ $unit_rc -eq 0 ] || { tail -40 "$base/unit.log"; echo "mutants: the untouched tree fails its unit test"; exit 1; }
@@ -44,6 +44,7 @@ if [ "$mode" = base ]; then
 fi
 [ -f "$base/ready" ] || { echo "mutants: the untouched tree has not been built, run make mutant-base"; exit 1; }
 
+# every row holds one of the $jobs slots of xargs, so its build and proof use one job each
 one() {
   local id=$1 unit=$2 test=$3 root=$4 out=$5 table=$6
   local copy="$out/m$id"
@@ -61,11 +62,11 @@ one() {
   fi
   local name=${test%%:*} seed=${test##*:}
   if [ "$name" = btt_unit ]; then
-    (cd "$copy" && make -s unit-btt BUILD="$copy/build" JOBS=2 VL_OPT=-O0 > "$copy/run.log" 2>&1)
+    (cd "$copy" && make -s unit-btt BUILD="$copy/build" JOBS=1 VL_OPT=-O0 > "$copy/run.log" 2>&1)
     local rc=$?
     [ -f "$copy/build/btt/obj/phc_btt_tb" ] || { echo "$id build-error"; return; }
   else
-    (cd "$copy" && make -s tb BUILD="$copy/build" JOBS=2 VL_OPT=-O0 > "$copy/build.log" 2>&1) \
+    (cd "$copy" && make -s tb BUILD="$copy/build" JOBS=1 VL_OPT=-O0 > "$copy/build.log" 2>&1) \
       || { echo "$id build-error"; return; }
     timeout 1200 "$copy/build/dv/obj/phc_tb" +TEST="$name" +SEED="$seed" +verilator+rand+reset+2 \
       +verilator+seed+"$seed" +STOP_AT_FAIL > "$copy/run.log" 2>&1

@@ -2,7 +2,7 @@
 # SymbiYosys proofs of every unit; any task that does not pass fails the target
 # usage: run_formal.sh OUTDIR [JOBS]
 set -u
-out=$1 jobs=${2:-4}
+out=$1 jobs=${2:-$(nproc)}
 mkdir -p "$out"
 export TMPDIR=/tmp
 # the refresh cover task is the longest, so it starts first

@@ -9,6 +9,8 @@ files=$(scripts/flatten_f.sh syn/asap7/asap7.f | sed "s|^|$root/|")
 export PHC_ROOT=$root
 export PHC_QUEUE_DIR=$out
 export TMPDIR=/tmp
+cores=${NUM_CORES:-$(nproc)}
+export YOSYS_MAX_THREADS=$cores
 # the unit list of make pnr must not reach the flow's own make
 unset MAKEFLAGS MAKEOVERRIDES MFLAGS MAKELEVEL
 status=0
@@ -52,7 +54,7 @@ for unit in "$@"; do
   echo "$(date '+%F %T') $unit started" >> "$out/runs.log"
   if PHC_UNIT=$unit PHC_FILES=$(tr '\n' ' ' <<< "$unit_files") \
     make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/asap7/config.mk" WORK_HOME="$work" \
-    FLOW_VARIANT=base NUM_CORES="${NUM_CORES:-4}" $target > "$work/flow.log" 2>&1; then
+    FLOW_VARIANT=base NUM_CORES="$cores" $target > "$work/flow.log" 2>&1; then
     result="flow finished"
   else
     result="flow failed, see $work/flow.log"

@@ -10,6 +10,8 @@ export VERILOG_INCLUDE_DIRS = $(PHC_ROOT)/rtl/include
 export SDC_FILE = $(PHC_ROOT)/syn/asap7/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
+# slang's parser would otherwise start a thread for every core of the machine
+export SYNTH_SLANG_ARGS = --threads $(NUM_CORES)
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 export CORNER = WC

@@ -75,7 +75,8 @@ Yosys, coreutils, ccache), stops if slang is missing and calls `make ci`. Veribl
 
 The document Synthesis and layout describes the synthesis, layout and gate-level runs. Verilator 5.052 with
 z3 for `randomize()`, ccache, slang, Verible, Yosys with `read_slang`, SymbiYosys, eqy, Icarus 13 and the OpenROAD flow
-in `$FLOW_HOME` are used. `NUM_CORES` limits the flow's threads.
+in `$FLOW_HOME` are used. Every target takes its job count from `JOBS`, by default the number of cores the
+process may use (`nproc`, which follows its CPU affinity), and `NUM_CORES`, by default `JOBS`, limits the flow's threads.
 
 ## Measured results
 
