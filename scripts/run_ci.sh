@@ -19,9 +19,9 @@ stage() {
   return $rc
 }
 
-# side by side
+# side by side, longest first
 pids=()
-for name in test lint elab formal mutant-base; do
+for name in test mutant-base formal lint elab; do
   stage "$name" &
   pids+=($!)
 done
