@@ -45,12 +45,12 @@ The design is hand-written Verilog-2005 with a class-based SystemVerilog testben
 
 The test command is `make ci`. It runs the targets marked CI below, as the Verification plan (Regression
 run) describes, and prints the wall time of each. `.ci/run` installs the Debian packages of the tools it
-finds missing (make, g++, Python, Verilator, z3, Yosys, coreutils), stops if slang is missing and calls
-`make ci`. SymbiYosys, eqy and the `read_slang` plugin of Yosys are not installed by it.
+finds missing (make, g++, Python, Verilator, z3, Yosys, coreutils, ccache), stops if slang or Verible is
+missing and calls `make ci`. SymbiYosys, eqy and the `read_slang` plugin of Yosys are not installed by it.
 
 | target | CI | what runs |
 |---|---|---|
-| `make lint` | yes | Verilator `-Wall` and slang on the simulation and the synthesis build |
+| `make lint` | yes | `verible-verilog-format --verify` on every RTL, include and synthesis wrapper file, then Verilator `-Wall` and slang on the simulation and the synthesis build |
 | `make elab` | yes | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | yes | the reset-value check, the tracker unit testbench and the device-model self-test, then every top-level test list on the coverage build, with every bound checker; known issues (`dv/known_issues.list`) are reported and do not fail the stage |
 | `make formal` | yes | every SymbiYosys task under `formal/` |
@@ -65,8 +65,10 @@ finds missing (make, g++, Python, Verilator, z3, Yosys, coreutils), stops if sla
 | `make pnr` | no | layout of every unit in turn, or of one with `PHC_UNIT` |
 | `make pnr-report` | no | the layout table below from the flow's reports |
 
-Verilator 5.052 with z3 for `randomize()`, ccache, slang, Yosys with `read_slang`, SymbiYosys, eqy, Icarus 13
-and the OpenROAD flow in `$FLOW_HOME` are used, and `NUM_CORES` limits the flow's threads.
+Verilator 5.052 with z3 for `randomize()`, ccache, slang, Verible, Yosys with `read_slang`, SymbiYosys, eqy,
+Icarus 13 and the OpenROAD flow in `$FLOW_HOME` are used. Every target takes its job count from `JOBS`, by
+default the cores the process may use (`nproc` follows the CPU affinity), and `NUM_CORES`, by default `JOBS`,
+limits the flow's threads.
 
 ## Measured results
 
