@@ -47,7 +47,6 @@ module phc_sch_chk (
     phc_sch_rq_head_link,
     phc_fpu_cfg,
     phc_fpu_tbl,
-    phc_rrp_irf_ready,
     phc_sch_wdb_rd_en,
     phc_sch_wdb_rd_slot,
     phc_chk_wq_valid_vec,
@@ -115,7 +114,6 @@ module phc_sch_chk (
   input logic [PHC_CFG_W-1:0] phc_fpu_cfg;
   input logic [PHC_TBL_W-1:0] phc_fpu_tbl;
   /* verilator lint_on UNUSEDSIGNAL */
-  input logic phc_rrp_irf_ready;
   input logic phc_sch_wdb_rd_en;
   input logic [PHC_WSLOT_W-1:0] phc_sch_wdb_rd_slot;
   input logic [PHC_WQ_DEPTH-1:0] phc_chk_wq_valid_vec;
@@ -356,6 +354,7 @@ module phc_sch_chk (
   int phc_chk_pd_exit;
   int phc_chk_min_batch;
   int phc_chk_batches;
+  int phc_chk_return;
   int phc_chk_hit;
   int phc_chk_rd_base;
   int phc_chk_rd_linked_base;
@@ -382,9 +381,10 @@ module phc_sch_chk (
            PHC_T_RFCAB_LSB, PHC_T_RFCAB_W) : phc_chk_field(PHC_T_RFCPB_LSB, PHC_T_RFCPB_W));
     phc_chk_pd_exit = phc_chk_field(PHC_T_PD_LSB, PHC_T_PD_W) +
         phc_chk_field(PHC_T_XP_LSB, PHC_T_XP_W) + 4;
+    phc_chk_return = 8 * phc_chk_max(phc_chk_field(PHC_T_RL_LSB, PHC_T_RL_W) - 59, 0);
     phc_chk_batches = (phc_chk_min_batch + 1) * (phc_chk_miss_rd + phc_chk_miss_wr) +
         phc_chk_field(PHC_T_RTW_LSB, PHC_T_RTW_W) + phc_chk_wl + 2 +
-        phc_chk_field(PHC_T_WTRL_LSB, PHC_T_WTRL_W) + phc_chk_pd_exit + 5;
+        phc_chk_field(PHC_T_WTRL_LSB, PHC_T_WTRL_W) + phc_chk_pd_exit + 5 + phc_chk_return;
     phc_chk_hit = phc_chk_field(PHC_T_CCDL_LSB, PHC_T_CCDL_W) +
         phc_chk_field(PHC_T_CCDS_LSB, PHC_T_CCDS_W);
     phc_chk_rd_base = phc_chk_batches + PHC_WQ_DEPTH * phc_chk_hit + phc_chk_miss_rd;
@@ -392,9 +392,9 @@ module phc_sch_chk (
     phc_chk_wr_base = phc_chk_batches + PHC_RQ_DEPTH * phc_chk_hit + phc_chk_miss_wr;
   end
 
-  // Cycles in which the issued-read FIFO is full wait on the AXI R channel and are not counted.
-  // Each REF issued during the wait adds one claim, and two more cover a refresh running at its
-  // start and a claim still running at its end.
+  // Every cycle counts, those with the issued-read FIFO full included. Each REF issued during the
+  // wait adds one claim, and two more cover a refresh running at its start and a claim still
+  // running at its end.
   wire phc_chk_ref_now = phc_sch_ref_grant &&
       (phc_sch_row_type == PHC_ROW_REFAB || phc_sch_row_type == PHC_ROW_REFPB);
   int phc_chk_rd_over_cycles_q;
@@ -424,7 +424,7 @@ module phc_sch_chk (
         phc_chk_rd_claims_q <= 2;
         phc_chk_rd_linked_q <= phc_chk_rd_over && phc_sch_rq_head_link;
       end else begin
-        if (phc_rrp_irf_ready) phc_chk_rd_over_cycles_q <= phc_chk_rd_over_cycles_q + 1;
+        phc_chk_rd_over_cycles_q <= phc_chk_rd_over_cycles_q + 1;
         if (phc_sch_rq_head_link) phc_chk_rd_linked_q <= 1'b1;
         if (phc_chk_ref_now) phc_chk_rd_claims_q <= phc_chk_rd_claims_q + 1;
       end
@@ -432,7 +432,7 @@ module phc_sch_chk (
         phc_chk_wr_over_cycles_q <= 0;
         phc_chk_wr_claims_q <= 2;
       end else begin
-        if (phc_rrp_irf_ready) phc_chk_wr_over_cycles_q <= phc_chk_wr_over_cycles_q + 1;
+        phc_chk_wr_over_cycles_q <= phc_chk_wr_over_cycles_q + 1;
         if (phc_chk_ref_now) phc_chk_wr_claims_q <= phc_chk_wr_claims_q + 1;
       end
     end
