@@ -406,8 +406,9 @@ ARREADY is high while the port is open and the read address FIFO has room. The f
 cycle, and each unit takes a reorder-buffer slot in its pseudo-channel. Each pseudo-channel has 64 slots for
 reads and 32 write data buffer entries for writes in flight. The front end stalls while the pseudo-channel
 of the next unit has no free slot, and a slot is freed when its R beat is accepted, so an RREADY held low
-eventually stops further reads from reaching the DRAM. R beats of one ID leave in AR order, and beats of
-different IDs may interleave beat by beat. RLAST marks the last beat of every burst.
+eventually stops further reads from reaching the DRAM. The reads already queued still issue, and writes are
+scheduled as usual. R beats of one ID leave in AR order, and beats of different IDs may interleave beat by
+beat. RLAST marks the last beat of every burst.
 
 Decode errors
 ~~~~~~~~~~~~~
@@ -667,6 +668,13 @@ least MIN_BATCH column commands. It turns at once when its queue is empty, when 
 progress by time alone, or when the oldest read waits for a queued write to the same unit. A promoted unit
 can hold back the watermark turns (see `Age cap`_).
 
+A read column command also needs room in the issued-read FIFO of the pseudo-channel, which has 32 entries.
+A read holds its entry from its column command until its second beat is captured, RL + 3 cycles later.
+RREADY has no effect on the FIFO, because every queued read already owns its reorder-buffer slot. Read
+column commands are at least two cycles apart, the least that tCCD_S and tCCD_L allow, so the FIFO can be
+full only when RL is 60 or more, and then for at most RL − 59 consecutive cycles. A read that waits for room
+therefore waits on time, as it does on a timing counter, and counts as able to progress.
+
 Age cap
 ~~~~~~~
 
@@ -692,9 +700,8 @@ Wait bound
 ~~~~~~~~~~
 
 The wait of the oldest read past the age cap runs from the first cycle its age is at least SCH_AGE.CAP to
-the cycle of its column command, and likewise for the oldest write. Cycles in which the issued-read FIFO
-of the pseudo-channel is full are not counted, because they wait for the AXI R channel. With every value
-from the active table and configuration, the terms are:
+the cycle of its column command, and likewise for the oldest write. Every cycle is counted. With every
+value from the active table and configuration, the terms are:
 
 .. list-table::
    :header-rows: 1
@@ -712,13 +719,15 @@ from the active table and configuration, the terms are:
      - REFWAIT + close + tRP + max(tRREFD, tRRD_S) + tRFCab in all-bank mode, tRFCpb otherwise
    * - exit
      - tPD + tXP + 4
+   * - return
+     - 8 × max(0, RL − 59)
 
 The waits are at most
 
 * read: (MIN_BATCH + 1) × (miss_RD + miss_WR) + tRTW + WL + 2 + tWTR_L + 32 × (tCCD_L + tCCD_S) +
-  miss_RD + exit + 5 + n × claim,
+  miss_RD + exit + 5 + return + n × claim,
 * write: (MIN_BATCH + 1) × (miss_RD + miss_WR) + tRTW + WL + 2 + tWTR_L + 64 × (tCCD_L + tCCD_S) +
-  miss_WR + exit + 5 + n × claim,
+  miss_WR + exit + 5 + return + n × claim,
 
 where n is the number of REFab and REFpb commands issued during the wait plus two, one for a refresh
 running at its start and one for a claim still running at its end. For a read that is linked to a queued
@@ -728,8 +737,8 @@ every MIN_BATCH from 0 to 63 and for all traffic.
 The terms are, in order: the rest of a batch of its own queue and one batch of the other queue, each of at
 most MIN_BATCH + 1 column commands with one row miss per column, both turnarounds, the units of the other
 queue that the unit waits on, the unit's own row miss, one power-down exit, five cycles of registered
-decisions, and each refresh with its claim and forced close. In continuous mode several refreshes can
-follow each other during one wait.
+decisions, the waits for room in the issued-read FIFO, and each refresh with its claim and forced close. In
+continuous mode several refreshes can follow each other during one wait.
 
 The derivation is given for a read and holds for a write with the queues exchanged. If a read batch is
 current when the wait starts, the read takes its column command in that batch, or the batch turns after
@@ -748,6 +757,13 @@ again. The read therefore sees at most one write batch. A refresh claim and a ho
 without any column command of the batch, and the turns at once remain, so a held batch never waits for
 the units that the promoted unit itself waits on. Two promoted units never wait on each other's queue,
 because each waits only for units that entered before it.
+
+The term return is zero for RL below 60. Any 32 read column commands span at least 62 cycles, so a full
+issued-read FIFO delays the first read of a wait by at most RL − 59 cycles and each further run of 32 reads
+by at most RL − 60 more. A wait depends on at most 192 read column commands: MIN_BATCH + 1 in the read
+batch that a write sees, and the 64 reads that a write can wait on with one younger read in another bank
+group beside each. The promoted read itself can find the FIFO full twice, because one younger read in
+another bank group can take the entry freed first. These delays add up to less than 8 × (RL − 59).
 
 
 Refresh
