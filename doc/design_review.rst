@@ -332,3 +332,17 @@ recorded here in the same form.
        cycle; the switch, power-down, reset, refresh and soak tests; hold and freeze assertions of the power
        unit checker and the stopped-debt assertions of the refresh checker
      - passes
+   * - D15
+     - An AXI master holds RREADY low while it issues reads and writes on several IDs. The case was put as
+       a deadlock, in which the issued-read FIFO fills, the batch stays held for a promoted read and no
+       write issues. The FIFO cannot fill that way, because every queued read owns its reorder-buffer slot
+       and leaves the FIFO RL + 3 cycles after its column command, so RREADY stops reads only at slot
+       allocation in the front end. The specification did leave the cycles with a full FIFO out of the
+       wait bound, as if they waited on the R channel.
+     - low
+     - No change to the RTL. The specification states the timing of the FIFO, counts a wait for room as
+       progress and counts every cycle in the wait bound, with a term of 8 × max(0, RL − 59) for the waits
+       for room. The scheduler checker asserts both bounds that way.
+     - ``rready_low_writes``, ``rready_low_promoted_allbank``, ``rready_low_promoted_perbank``;
+       ``cover_irf_full`` (RL of 63) with the wait-bound assertions of the scheduler checker
+     - ``cover_irf_full`` passes, the three ``rready_low`` tests are not yet in the tree
