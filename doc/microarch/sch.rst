@@ -129,5 +129,7 @@ Known limits
 One insert per cycle is accepted, and the bound checker asserts that a read unit and a write unit never
 arrive together. The front end alternates between its read and write paths to keep this.
 
-A batch held for a promoted read also waits while the issued-read FIFO is full, as it does before its
-minimum, so a stalled AXI R channel holds back writes as well.
+A held AXI R channel does not stop queued reads, because each owns its reorder-buffer slot and leaves the
+issued-read FIFO once its data is captured. Reads stop only at slot allocation in the front end, so writes
+go on being scheduled. The FIFO can be full only with RL of 60 or more, for at most RL − 59 cycles, and a
+read that waits for room counts as able to progress (Interface specification, Scheduling).

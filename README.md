@@ -129,7 +129,6 @@ while layout is incomplete.
 - CI took about 48 minutes against its aim of thirty, mostly in the test stage, whose time goes mainly to the constraint solver behind `randomize()` (Verification plan, Regression run).
 - The design has 23,236 flops (`make flops`) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
 - The wait bound past the age cap (Interface specification, Wait bound) is asserted in every test but not proved (Verification plan, Known weaknesses).
-- A batch held for a promoted read also waits while the issued-read FIFO is full, so an AXI master that stops taking R beats holds back writes too (Scheduler, Known limits).
 - The power-down decision's path through three units is budgeted only as port delays in the unit-by-unit layout, and it meets timing in `make synth` (Synthesis and layout, Layout).
 - The device model's forced-close and temperature margins are its own allowances on top of the limit of the interface specification (Debt).
 - The planted-fault table holds 14 faults in control logic and 16 in data logic against half in each, because rows leave it only when their line is gone (Verification plan, Planted faults).
