@@ -278,7 +278,8 @@ Gate-level checks
 ``make gate-sim`` reads the cell functions from the ASAP7 liberty files that synthesis used, flattens them
 into the netlist and writes a simulation netlist to ``build/gate_sim``. Verilator runs one top-level test on
 it (``GATE_TEST``, ``smoke`` by default, seed ``GATE_SEED``) with the RAM macro's model. The bound checkers
-name RTL modules and are left out.
+name RTL modules and are left out. The run passes ``+FULL_RESET_HOLD``, so the test keeps INIT.RESET_HOLD at
+its reset value of 66,667 cycles and the device model checks that hold on the netlist.
 
 ``make gate-x`` runs the netlist in Icarus with the PDK's own Verilog cell models and
 ``dv/gate/phc_gate_x_tb.sv``. Every flop and RAM word starts X, and every payload input is X. Reset is held

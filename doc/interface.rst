@@ -83,6 +83,11 @@ initialization therefore runs this sequence:
 4. tMRD after MR7, refresh starts, the AXI port opens and STATUS.INIT_DONE is set. AWREADY and ARREADY can
    be high from the first cycle in which STATUS.INIT_DONE reads 1.
 
+From the first cycle after the internal reset is released, software can write INIT and the other
+configuration registers over APB while the device reset is held. A write that completes before the grant of
+step 1 is taken by this initialization (a shorter INIT.RESET_HOLD, for example), but the block does not wait
+for it.
+
 Clock-change handshake
 ~~~~~~~~~~~~~~~~~~~~~~
 

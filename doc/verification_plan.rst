@@ -157,6 +157,28 @@ Clocking, reset and initialization
      - ``regs_first_cycle``
      -
 
+Initialization hold
+~~~~~~~~~~~~~~~~~~~
+
+A test that is not about initialization writes INIT.RESET_HOLD = 100 cycles, inside the field's legal range
+of any 20-bit value, right after the release of ``rst_n``. The clock generator holds back its acknowledge of
+the initialization handshake until that write has completed, so the grant loads the short hold in place of
+the 66,667 cycles of the reset value. These tests keep the reset value: ``reset_mid_traffic``,
+``reset_in_srx``, ``reset_at_point1``, ``reset_at_point2``, ``reset_in_handshake``, ``review_reset_at_ack0``,
+``review_reset_at_ack2``, ``restart_reset_cool``, ``restart_reset_hot``, ``cover_reset_states``,
+``regs_reset_values``, ``regs_header`` and ``regs_first_cycle``. A reset returns INIT to its reset value, so
+the testbench's reset task writes the short hold again before the acknowledge in a test that uses it.
+``cover_reset_states`` writes 200 cycles in this way after each of its own resets, and the other tests above
+keep the reset value through every reset. ``+FULL_RESET_HOLD`` keeps the reset value in every test, and the
+gate-level run passes it.
+
+The device models take every INIT write as the testbench drives it on APB, load the value at the grant of a
+handshake whose acknowledge rose during the device reset, and fail a release that comes less than that many
+cycles after the handshake completes. The hold is counted from the edge after the first edge that samples
+``phc_clk_ack`` low, where the second synchronizer flop takes the low. A release without a completed
+handshake fails as well. The device-model self-test runs every reset through this handshake and checks a
+programmed hold and the reset value at their length and one cycle short.
+
 AXI port
 ~~~~~~~~
 
@@ -515,3 +537,6 @@ Known weaknesses
 
 The refresh proofs leave out the power unit's hold. The power-down term of the debt-bound constraints is
 checked in simulation only, by ``pd_hold_debt_bound`` and the refresh checker.
+
+The device reset hold is checked against the earliest release that the specification allows. The design
+releases the device reset 3 cycles after that point, so a hold shortened by up to 3 cycles would pass.

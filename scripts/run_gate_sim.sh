@@ -39,7 +39,9 @@ make -C "$out/obj" -f Vphc_tb_top.mk -f "$root/scripts/tb_build.mk" -j "$jobs" O
 
 log=$out/${test}_${seed}.log
 start=$(date +%s)
-"$out/obj/phc_tb" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1 || true
+# the netlist keeps the reset value of INIT.RESET_HOLD whatever the test
+"$out/obj/phc_tb" +TEST="$test" +SEED="$seed" +FULL_RESET_HOLD +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  > "$log" 2>&1 || true
 tail -3 "$log"
 echo "gate-level $test seed $seed ran in $(($(date +%s) - start)) s"
 grep -qE '^[1-9][0-9]* passed, 0 failed' "$log"

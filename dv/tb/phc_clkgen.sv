@@ -12,6 +12,7 @@ module phc_clkgen (
 
   longint half_ps = PERIOD_PS[0] / 2;
   bit stale_enable = 1'b0;
+  bit ack_held = 1'b0;
   int delay_min = 10;
   int delay_max = 60;
   int unsigned changes = 0;
@@ -59,6 +60,11 @@ module phc_clkgen (
     delay_max = max_cycles;
   endtask
 
+  // keep the next acknowledge back, for example until an APB write has landed
+  task automatic hold_ack(input bit enable);
+    ack_held = enable;
+  endtask
+
   // four-phase handshake
   initial begin
     logic [1:0] target;
@@ -75,8 +81,9 @@ module phc_clkgen (
 
       dropped = 1'b0;
       wait_cycles = $urandom_range(delay_max, delay_min);
-      repeat (wait_cycles) begin
+      while (wait_cycles > 0 || (ack_held && !dropped)) begin
         @(posedge clk);
+        if (wait_cycles > 0) wait_cycles--;
         if (clk_req !== 1'b1) dropped = 1'b1;
         else if (!dropped && clk_point !== target)
           report_error("clock request", $sformatf(
@@ -94,8 +101,7 @@ module phc_clkgen (
       wait (clk_req !== 1'b1);
       wait_cycles = $urandom_range(delay_max, delay_min);
       repeat (wait_cycles) @(posedge clk);
-      clk_ack = 1'b0;
-      #100;
+      #100 clk_ack = 1'b0;
     end
   end
 

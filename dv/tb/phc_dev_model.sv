@@ -5,6 +5,7 @@ module phc_dev_model #(
 ) (
     input logic clk,
     input logic dev_reset_n,
+    input logic clk_ack,
     input logic row_valid,
     input logic [3:0] row_type,
     input logic [1:0] row_bg,
@@ -55,6 +56,16 @@ module phc_dev_model #(
   int pull_in = int'(PHC_CFG_RST_REF_PULL);
   int pull_in_next = int'(PHC_CFG_RST_REF_PULL);
   int refresh_mode_next = REF_PER_BANK;
+
+  // device reset hold: INIT.RESET_HOLD as last written, the value loaded at the grant, and the edge
+  // from which the block sees the acknowledge low
+  int reset_hold_next = int'(PHC_CFG_RST_RESET_HOLD);
+  int reset_hold = int'(PHC_CFG_RST_RESET_HOLD);
+  bit ack_q = 1'b0;
+  int ack_rise = NEVER;
+  int handshake_done = NEVER;
+  int unsigned reset_holds_checked = 0;
+  int last_reset_held = 0;
 
   // device state
   int cycle = 0;
@@ -265,6 +276,11 @@ module phc_dev_model #(
     postpone_next = postpone_bound;
     refresh_mode_next = mode;
     pull_in_next = pull_in;
+  endtask
+
+  // INIT.RESET_HOLD as the testbench wrote it, loaded at the grant of the next initialization
+  task automatic set_reset_hold(input int cycles);
+    reset_hold_next = cycles;
   endtask
 
   // refresh requirement
@@ -742,6 +758,23 @@ module phc_dev_model #(
     end
   endfunction
 
+  // The hold counts the edges at which the device reset is still sampled low after the edge at
+  // which the handshake completes.
+  function automatic void check_reset_hold();
+    if (handshake_done == NEVER) begin
+      fail("reset hold", "device reset released without a completed clock-change handshake");
+      return;
+    end
+    last_reset_held = cycle - handshake_done - 1;
+    reset_holds_checked++;
+    if (last_reset_held < reset_hold)
+      fail("reset hold", $sformatf(
+           "device reset released %0d cycles after the clock-change handshake, INIT.RESET_HOLD %0d",
+           last_reset_held,
+           reset_hold
+           ));
+  endfunction
+
   // clock edge
   always @(posedge clk) begin
     longint now;
@@ -765,7 +798,26 @@ module phc_dev_model #(
         postpone_next = int'(PHC_CFG_RST_REF_POST);
         pull_in_next = int'(PHC_CFG_RST_REF_PULL);
         refresh_mode_next = REF_PER_BANK;
+        reset_hold_next = int'(PHC_CFG_RST_RESET_HOLD);
+        reset_hold = int'(PHC_CFG_RST_RESET_HOLD);
+        ack_q = (clk_ack === 1'b1);
+        ack_rise = NEVER;
+        handshake_done = NEVER;
       end
+
+      // Only an acknowledge that rises in the reset counts, so a stale one from a cut switch does
+      // not. The two synchronizer flops put the grant and the completion one edge after the
+      // acknowledge is first sampled high or low.
+      if (clk_ack === 1'b1) begin
+        if (!ack_q) begin
+          ack_rise = cycle;
+          handshake_done = NEVER;
+        end
+        if (ack_rise != NEVER && cycle == ack_rise + 1) reset_hold = reset_hold_next;
+      end else if (ack_q && ack_rise != NEVER) begin
+        handshake_done = cycle + 1;
+      end
+      ack_q = (clk_ack === 1'b1);
       if (row_valid === 1'b1)
         fail("device reset", $sformatf("%s during device reset", row_name(row_type)));
       if (col_valid === 1'b1)
@@ -777,6 +829,7 @@ module phc_dev_model #(
     end else begin
       if (in_reset) begin
         in_reset = 1'b0;
+        check_reset_hold();
         clear_device();
         load_configuration();
         last_point = point;
@@ -890,6 +943,8 @@ module phc_dev_model #(
         row_count[PHC_ROW_PDE], row_count[PHC_ROW_SRE], col_count[PHC_COL_RD],
         col_count[PHC_COL_RDA], col_count[PHC_COL_WR], col_count[PHC_COL_WRA], errors);
     $display("pc%0d device: longest weighted refresh gap %0d ns", PC, longest_gap / 1000);
+    $display("pc%0d device: %0d reset holds checked, the last %0d cycles against %0d", PC,
+             reset_holds_checked, last_reset_held, reset_hold);
   endtask
 
 endmodule

@@ -13,6 +13,8 @@ module phc_tb_top;
   localparam int SWITCH_TIMEOUT = 200_000;
   localparam int PERF_WARMUP = 3000;
   localparam int PERF_WINDOW = 24000;
+  localparam int SHORT_RESET_HOLD = 100;
+  localparam int RESET_HOLD_KEEP = -1;
 
   wire clk;
   logic rst_n;
@@ -124,6 +126,7 @@ module phc_tb_top;
   ) u_dev0 (
       .clk(clk),
       .dev_reset_n(dev_reset_n),
+      .clk_ack(clk_ack),
       .row_valid(row_valid[0]),
       .row_type(row_type[3:0]),
       .row_bg(row_bg[1:0]),
@@ -148,6 +151,7 @@ module phc_tb_top;
   ) u_dev1 (
       .clk(clk),
       .dev_reset_n(dev_reset_n),
+      .clk_ack(clk_ack),
       .row_valid(row_valid[1]),
       .row_type(row_type[7:4]),
       .row_bg(row_bg[3:2]),
@@ -188,6 +192,10 @@ module phc_tb_top;
   bit reset_guard;
   bit reset_guard_seen;
   int mrs_seen[2];
+
+  // INIT.RESET_HOLD written in every initialization before the clock generator acknowledges
+  int init_hold = RESET_HOLD_KEEP;
+  bit [31:0] init_written = 32'(PHC_CFG_RST_RESET_HOLD);
 
   // insert race coverage
   int race_hits[4][8];
@@ -273,6 +281,22 @@ module phc_tb_top;
     end
   end
 
+  // INIT writes on the bus give the device models the hold to expect
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_written <= 32'(PHC_CFG_RST_RESET_HOLD);
+    end else if (apb.psel && apb.penable && apb.pready && apb.pwrite && apb.paddr == PHC_R_INIT) begin
+      bit [31:0] value;
+      value = init_written;
+      for (int lane = 0; lane < 4; lane++)
+        if (apb.pstrb[lane]) value[lane*8+:8] = apb.pwdata[lane*8+:8];
+      value &= 32'hf_ffff;
+      init_written <= value;
+      u_dev0.set_reset_hold(int'(value));
+      u_dev1.set_reset_hold(int'(value));
+    end
+  end
+
   // requests landing near row commands and auto-precharges to bank 0 of PC0
   task automatic race_sample();
     int delta = int'(cycle_count - last_request_cycle);
@@ -337,6 +361,31 @@ module phc_tb_top;
   task automatic dev_refresh_cfg(int mode, int postpone);
     u_dev0.set_refresh_cfg(postpone, mode, dev_pull_in);
     u_dev1.set_refresh_cfg(postpone, mode, dev_pull_in);
+  endtask
+
+  // The tests of initialization, reset and register reset values keep the reset value of
+  // INIT.RESET_HOLD, and +FULL_RESET_HOLD keeps it in every test.
+  function automatic bit keeps_reset_hold(string name);
+    if ($test$plusargs("FULL_RESET_HOLD")) return 1'b1;
+    case (name)
+      "reset_mid_traffic", "reset_in_srx", "reset_at_point1", "reset_at_point2", "reset_in_handshake",
+          "review_reset_at_ack0", "review_reset_at_ack2", "restart_reset_cool", "restart_reset_hot",
+          "cover_reset_states", "regs_reset_values", "regs_header", "regs_first_cycle":
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // with rst_n low, so the clock generator holds the acknowledge of the next initialization
+  task automatic init_hold_arm();
+    if (init_hold != RESET_HOLD_KEEP) u_clkgen.hold_ack(1'b1);
+  endtask
+
+  // after the rst_n release, so that the grant loads the short hold
+  task automatic init_hold_write();
+    if (init_hold == RESET_HOLD_KEEP) return;
+    apb_write(PHC_R_INIT, 32'(init_hold));
+    u_clkgen.hold_ack(1'b0);
   endtask
 
   // configuration load
@@ -791,9 +840,11 @@ module phc_tb_top;
     reset_guard = 1'b1;
     dev_pull_in = int'(PHC_CFG_RST_REF_PULL);
     dev_refresh_cfg(phc_dev_pkg::REF_PER_BANK, int'(PHC_CFG_RST_REF_POST));
+    init_hold_arm();
     repeat ($urandom_range(40, 3)) @(posedge clk);
     #($urandom_range(2900, 100));
     rst_n = 1'b1;
+    init_hold_write();
   endtask
 
   task automatic test_reset_mid_traffic();
@@ -1168,6 +1219,8 @@ module phc_tb_top;
     finishing = 1'b1;
     u_dev0.check_final();
     u_dev1.check_final();
+    check(u_dev0.reset_holds_checked != 0 && u_dev1.reset_holds_checked != 0,
+          "the device models checked no device reset hold");
     passed = sb.passed + checks_passed;
     failed = sb.failed + checks_failed + int'(phc_dev_pkg::error_count);
     $display(
@@ -1210,6 +1263,10 @@ module phc_tb_top;
     apb_driver.drive_idle();
     sb.mem.pattern_valid = 1'b1;
     $display("test %s seed %0d", test_name, seed);
+    if (!keeps_reset_hold(test_name)) init_hold = SHORT_RESET_HOLD;
+    $display("INIT.RESET_HOLD %0d", init_hold == RESET_HOLD_KEEP ? int'(PHC_CFG_RST_RESET_HOLD) :
+                                                                     init_hold);
+    init_hold_arm();
 
     // The reset synchronizer output can start low from random initialization, so the design flops
     // take their reset only at the first clock edge and show random values at that edge.
@@ -1221,6 +1278,7 @@ module phc_tb_top;
 
     #($urandom_range(40_000, 20_000));
     rst_n = 1'b1;
+    init_hold_write();
     wait_init();
     test_start = cycle_count;
 

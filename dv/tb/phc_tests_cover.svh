@@ -33,12 +33,11 @@
     check(seen, $sformatf("%s: sequencer state %0d never reached", text, state));
   endtask
 
-  // a reset with a short device reset hold, written before the initialization loads it or not
+  // a reset with the short device reset hold, which reset_pulse writes before the grant
   task automatic cv_reset();
     reset_pulse();
     sb.mem.map_mode = 1'b0;
     foreach (sb.mem.hash_mask[i]) sb.mem.hash_mask[i] = '0;
-    apb_write(PHC_R_INIT, 32'(CV_INIT_HOLD));
   endtask
 
   task automatic cv_unit_check(bit [31:0] addr);
@@ -93,6 +92,7 @@
   endtask
 
   task automatic cv_reset_states();
+    init_hold = CV_INIT_HOLD;
     traffic.random_windows(4, 32'h1_0000);
     traffic.id_count = 16;
     backpressure(0, 100);

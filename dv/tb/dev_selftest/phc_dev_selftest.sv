@@ -44,6 +44,7 @@ module phc_dev_selftest;
   ) u_dev (
       .clk(clk),
       .dev_reset_n(dev_reset_n),
+      .clk_ack(clk_ack),
       .row_valid(row_valid),
       .row_type(row_type),
       .row_bg(row_bg),
@@ -118,6 +119,7 @@ module phc_dev_selftest;
   int test_postpone = 8;
   int test_pull_in = int'(PHC_CFG_RST_REF_PULL);
   int test_mode = REF_OFF;
+  int test_reset_hold = 4;
   int edge_count = 0;
   int base = 0;
   int write_shift = 0;
@@ -175,6 +177,29 @@ module phc_dev_selftest;
     end
   endtask
 
+  // Device reset with the handshake to point 0, released after held cycles. A negative written
+  // leaves the hold the model expects at its reset value, and late writes it after the grant.
+  // The acknowledge falls just after an edge, and the first edge after that fall samples it low,
+  // so the hold starts two edges later.
+  task automatic reset_release(int written, int held, int late = -1);
+    @(negedge clk);
+    dev_reset_n = 1'b0;
+    repeat (3) @(negedge clk);
+    if (written >= 0) u_dev.set_reset_hold(written);
+    clk_point = 2'd0;
+    clk_req   = 1'b1;
+    wait (clk_ack === 1'b1);
+    @(negedge clk);
+    clk_req = 1'b0;
+    if (late >= 0) begin
+      repeat (3) @(negedge clk);
+      u_dev.set_reset_hold(late);
+    end
+    wait (clk_ack === 1'b0);
+    repeat (held + 3) @(negedge clk);
+    dev_reset_n = 1'b1;
+  endtask
+
   // the model returns the register image to reset values, so program it again
   task automatic device_reset(phc_timing_t timing = TEST_TABLE);
     @(negedge clk);
@@ -185,7 +210,7 @@ module phc_dev_selftest;
     write_plan.delete();
     read_seen.delete();
     write_shift = 0;
-    dev_reset_n = 1'b1;
+    reset_release(test_reset_hold, test_reset_hold);
     repeat (2) @(negedge clk);
     base = edge_count + 2;
     mark = error_count;
@@ -778,7 +803,51 @@ module phc_dev_selftest;
     #1 row(PHC_ROW_ACT, 0);
     repeat (3) @(negedge clk);
     dev_reset_n = 1'b1;
-    expect_rule("ACT during device reset", "device reset");
+    expect_rule("ACT during device reset", "device reset", "reset hold");
+  endtask
+
+  // the hold programmed before the grant, counted from the completion of the handshake
+  task automatic reset_hold_cases();
+    device_reset();
+    reset_release(37, 37);
+    expect_rule("programmed hold of 37 cycles", "");
+
+    reset_release(37, 36);
+    expect_rule("programmed hold of 37 cycles one short", "reset hold");
+
+    reset_release(37, 37, 500);
+    expect_rule("INIT written after the grant", "");
+
+    // the next reset returns the written 500 to the reset value
+    reset_release(-1, 600);
+    expect_rule("hold back at its reset value after a reset", "reset hold");
+
+    reset_release(-1, int'(PHC_CFG_RST_RESET_HOLD));
+    expect_rule("reset value of the hold", "");
+
+    reset_release(-1, int'(PHC_CFG_RST_RESET_HOLD) - 1);
+    expect_rule("reset value of the hold one short", "reset hold");
+
+    @(negedge clk);
+    dev_reset_n = 1'b0;
+    repeat (80) @(negedge clk);
+    dev_reset_n = 1'b1;
+    expect_rule("release without a handshake", "reset hold");
+
+    @(negedge clk);
+    dev_reset_n = 1'b0;
+    repeat (3) @(negedge clk);
+    u_dev.set_reset_hold(2);
+    clk_point = 2'd0;
+    clk_req   = 1'b1;
+    wait (clk_ack === 1'b1);
+    repeat (8) @(negedge clk);
+    dev_reset_n = 1'b1;
+    @(negedge clk);
+    clk_req = 1'b0;
+    wait (clk_ack === 1'b0);
+    expect_rule("release with the acknowledge high", "reset hold");
+    device_reset();
   endtask
 
   // data returned at RL with the last write merged under its strobes
@@ -1139,6 +1208,7 @@ module phc_dev_selftest;
     data_case();
     refresh_cases();
     clock_cases();
+    reset_hold_cases();
     u_dev.check_final();
 
     $display("dev selftest: %0d checks, %0d failures, %0d model errors expected and seen", checks,
