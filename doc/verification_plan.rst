@@ -26,10 +26,45 @@ beats), unaligned start, INCR bursts that end on the last beat of a page, and th
 windows, four hot rows, the whole 1 GiB, or above it for DECERR). Data and strobes are filled in
 ``post_randomize``.
 
-Each call of Verilator's solver is slow, so the start address and the length are
-assembled after the solver from narrow fields. A test solves at most 500 bursts by default, and later bursts
-of the same mix replay one of the last 512 solved bursts with new data and strobes. The ``rand_*`` tests solve
-every burst. The performance tests keep their own direct generators.
+Each call of Verilator's solver costs about 30 ms, so the start address and the length are assembled after
+the solver from narrow fields, and the limits on the length fields apply only to the length class drawn. A mix
+solves a pool of bursts, 64 unless the test sets another size, and every later burst of the mix replays one
+of them, picked at random, with new data and strobes. A replay draws its upper address bits and its hot row
+afresh, because no constraint names them, so ``randomize()`` draws them outside the solver in the same way. A
+test that changes its weights, windows or IDs starts a new pool. The performance tests keep their own direct
+generators.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Test
+     - Bursts solved
+     - Bursts drawn
+   * - ``rand_mixed``
+     - 500
+     - 3,000
+   * - ``rand_wrap_narrow``
+     - 300
+     - 1,500
+   * - ``rand_long_incr``
+     - 300
+     - 600
+   * - ``rand_hot_raw``
+     - 300
+     - about 840, and the other reads of its 1,200 bursts repeat recent writes
+   * - ``decerr_mixed``
+     - 128, 64 for each ID range
+     - 800
+   * - ``write_b_readback``
+     - 64
+     - 300
+   * - ``soak_*``
+     - 64 for each of the four mixes, and 64 more for the bursts of ``soak_pd_hysteresis`` before the soak
+     - from about 500 to several thousand, by run length
+   * - every other test
+     - 64 for each mix
+     - from 200 to about 5,000
 
 .. list-table::
    :header-rows: 1

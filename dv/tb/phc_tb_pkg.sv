@@ -656,8 +656,10 @@ package phc_tb_pkg;
   localparam bit [1:0] LENGTH_LONG = 2'd2;
   localparam int WINDOW_LIMIT = 8;
   localparam int HOT_ROWS = 4;
-  localparam int POOL_MIN = 64;
-  localparam int POOL_LIMIT = 512;
+
+  // bursts drawn and solved by every mix of the test
+  longint bursts_made;
+  longint bursts_solved;
 
   // traffic mix of a test: dist weights, address windows and hot rows
   class phc_traffic;
@@ -686,7 +688,7 @@ package phc_tb_pkg;
     bit [31:0] window_size[WINDOW_LIMIT];
     bit [14:0] hot_row[HOT_ROWS];
     bit [8:0] hot_unit_mask = 9'h1ff;
-    int solve_limit = 500;
+    int pool_size = 64;
     int made;
     int solved;
     phc_random_burst pool[$];
@@ -738,8 +740,9 @@ package phc_tb_pkg;
       return key;
     endfunction
 
-    // Once solve_limit bursts have been solved in a test, a burst of the current mix is a replay of
-    // one in its pool with new payload, because every randomize() call costs tens of milliseconds.
+    // Once pool_size bursts of the current mix have been solved, a burst of the mix replays one of
+    // them, picked at random, with new payload, because every randomize() call costs tens of
+    // milliseconds. A pool_size of zero solves every burst.
     function phc_random_burst draw();
       phc_random_burst burst = new(this);
       int key = mix_key();
@@ -748,14 +751,15 @@ package phc_tb_pkg;
         pool_key = key;
       end
       made++;
-      if (solve_limit != 0 && solved >= solve_limit && pool.size() >= POOL_MIN) begin
+      bursts_made++;
+      if (pool_size != 0 && pool.size() >= pool_size) begin
         burst.replay(pool[$urandom_range(pool.size() - 1)]);
         return burst;
       end
       if (burst.randomize() == 0) $fatal(1, "traffic: randomize() found no burst");
       solved++;
-      pool.push_back(burst);
-      if (pool.size() > POOL_LIMIT) void'(pool.pop_front());
+      bursts_solved++;
+      if (pool_size != 0) pool.push_back(burst);
       return burst;
     endfunction
 
@@ -812,34 +816,37 @@ package phc_tb_pkg;
 
     constraint beat_size {size dist {3'd6 := mix.full_weight, [3'd0 : 3'd5] :/ mix.narrow_weight};}
 
-    // beats: 1 to 4, 5 to 16 or 17 to 256 for INCR, 1 to 16 for FIXED, 2, 4, 8 or 16 for WRAP
+    // Beats: 1 to 4, 5 to 16 or 17 to 256 for INCR, 1 to 16 for FIXED, 2, 4, 8 or 16 for WRAP. The
+    // limits hold only for the length class drawn, because a limit on an unused field still costs
+    // a solver round whenever its random bits break it.
     constraint length {
       length_class dist {
         LENGTH_SHORT := mix.short_weight,
         LENGTH_MEDIUM := mix.medium_weight,
         LENGTH_LONG := mix.long_weight
       };
-      medium_length < 4'd12;
-      long_length < 8'd240;
+      length_class == LENGTH_MEDIUM -> medium_length < 4'd12;
+      length_class == LENGTH_LONG -> long_length < 8'd240;
     }
 
     // An INCR burst stays inside its 4 KB page, counted in beats from the aligned start. With
-    // page_end it ends on the last beat of the page, which needs windows of at least 4 KB.
+    // page_end it ends on the last beat of the page, which needs windows of at least 4 KB. The sums
+    // stay below 8192, so they are 13 bits wide to keep the solver's shifters small.
     constraint page {
       page_end dist {1'b1 := mix.page_end_weight, 1'b0 := 100 - mix.page_end_weight};
       foreach (mix.window_base[i])
         (kind == BURST_INCR && region == REGION_WINDOW && 32'(window) == i && i < mix.window_count) ->
-          ((length_class == LENGTH_SHORT) ? 32'(short_length) + 32'd1 :
-           (length_class == LENGTH_MEDIUM) ? 32'(medium_length) + 32'd5 : 32'(long_length) + 32'd17) +
-          ((32'(mix.window_base[i][11:0]) | 32'({unit[5:0], lane})) >> size) <= (32'd4096 >> size);
+          ((length_class == LENGTH_SHORT) ? 13'(short_length) + 13'd1 :
+           (length_class == LENGTH_MEDIUM) ? 13'(medium_length) + 13'd5 : 13'(long_length) + 13'd17) +
+          ((13'(mix.window_base[i][11:0]) | 13'({unit[5:0], lane})) >> size) <= (13'd4096 >> size);
       (kind == BURST_INCR && (region != REGION_WINDOW || mix.window_count == 0)) ->
-        ((length_class == LENGTH_SHORT) ? 32'(short_length) + 32'd1 :
-         (length_class == LENGTH_MEDIUM) ? 32'(medium_length) + 32'd5 : 32'(long_length) + 32'd17) +
-        (32'({unit[5:0], lane}) >> size) <= (32'd4096 >> size);
+        ((length_class == LENGTH_SHORT) ? 13'(short_length) + 13'd1 :
+         (length_class == LENGTH_MEDIUM) ? 13'(medium_length) + 13'd5 : 13'(long_length) + 13'd17) +
+        (13'({unit[5:0], lane}) >> size) <= (13'd4096 >> size);
       (kind == BURST_INCR && page_end) ->
-        ((length_class == LENGTH_SHORT) ? 32'(short_length) + 32'd1 :
-         (length_class == LENGTH_MEDIUM) ? 32'(medium_length) + 32'd5 : 32'(long_length) + 32'd17) +
-        (32'({unit[5:0], lane}) >> size) == (32'd4096 >> size);
+        ((length_class == LENGTH_SHORT) ? 13'(short_length) + 13'd1 :
+         (length_class == LENGTH_MEDIUM) ? 13'(medium_length) + 13'd5 : 13'(long_length) + 13'd17) +
+        (13'({unit[5:0], lane}) >> size) == (13'd4096 >> size);
     }
 
     constraint alignment {aligned dist {1'b1 := mix.aligned_weight, 1'b0 := mix.unaligned_weight};}
@@ -865,6 +872,8 @@ package phc_tb_pkg;
 
     constraint hot_rows {region == REGION_HOT -> (unit[8:0] & ~mix.hot_unit_mask) == 9'd0;}
 
+    // No constraint names high or hot, so randomize() draws them outside the solver, and a replay
+    // draws them afresh in the same way.
     function void replay(phc_random_burst source);
       write = source.write;
       id = source.id;
@@ -872,10 +881,10 @@ package phc_tb_pkg;
       kind = source.kind;
       region = source.region;
       window = source.window;
-      hot = source.hot;
+      hot = 2'($urandom);
       unit = source.unit;
       lane = source.lane;
-      high = source.high;
+      high = 14'($urandom);
       top = source.top;
       length_class = source.length_class;
       short_length = source.short_length;

@@ -539,7 +539,7 @@ module phc_tb_top;
   endtask
 
   task automatic test_rand_mixed();
-    traffic.solve_limit = 0;
+    traffic.pool_size = 500;
     if (seed % 2 == 1) begin
       bit [14:0] masks[5];
       foreach (masks[i]) masks[i] = 15'($urandom);
@@ -559,7 +559,7 @@ module phc_tb_top;
 
   // narrow WRAP and FIXED bursts over three pages, so partial writes meet in the same units
   task automatic test_rand_wrap_narrow();
-    traffic.solve_limit = 0;
+    traffic.pool_size = 300;
     traffic.random_windows(3, 32'h1000);
     traffic.incr_weight = 20;
     traffic.wrap_weight = 45;
@@ -577,7 +577,7 @@ module phc_tb_top;
 
   // every ID, long INCR bursts over both pseudo-channels, half of them ending on a page boundary
   task automatic test_rand_long_incr();
-    traffic.solve_limit = 0;
+    traffic.pool_size = 300;
     traffic.random_windows(4, 32'h1_0000);
     traffic.window_weight = 60;
     traffic.whole_weight = 40;
@@ -612,7 +612,7 @@ module phc_tb_top;
   // a recent write with another ID, and RREADY or BREADY drops for stretches.
   task automatic test_rand_hot_raw();
     phc_axi_burst recent[$];
-    traffic.solve_limit = 0;
+    traffic.pool_size = 300;
     traffic.random_windows(2, 32'h1_0000);
     traffic.hot_unit_mask = 9'h07f;
     traffic.hot_weight = 70;
@@ -1172,7 +1172,7 @@ module phc_tb_top;
     failed = sb.failed + checks_failed + int'(phc_dev_pkg::error_count);
     $display(
         "test %s seed %0d: %0d cycles, %0d R beats, %0d B, %0d random bursts (%0d solved), dev errors %0d",
-        test_name, seed, cycle_count, sb.stats.r_beats, sb.stats.b_count, traffic.made, traffic.solved,
+        test_name, seed, cycle_count, sb.stats.r_beats, sb.stats.b_count, bursts_made, bursts_solved,
         phc_dev_pkg::error_count);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "test %s failed", test_name);

@@ -83,7 +83,6 @@
     foreach (rows[i]) rows[i] = 15'($urandom);
     foreach (soak_mix[m]) begin
       soak_mix[m] = new;
-      soak_mix[m].solve_limit = 120;
       soak_mix[m].clear_windows();
       foreach (base[i]) soak_mix[m].add_window(base[i], 32'h1_0000);
       soak_mix[m].add_window(page, 32'h1000);

@@ -244,9 +244,10 @@ while layout is incomplete.
   elaboration-time functions.
 - `idle_first_order` decides queued requests from the ports and assumes that the front end emits units in
   acceptance order, which the front-end unit note states and the interface specification does not.
-- Random tests solve at most 500 bursts each by default (the `rand_*` tests solve all). Later bursts replay
-  the address, ID and length of a solved one with new data and strobes. Windows must be powers of two and
-  aligned to their size.
+- Each traffic mix of a random test solves a pool of 64 bursts by default (the `rand_*` tests 300 or 500).
+  Later bursts of the mix replay the shape, ID and in-page address of a pooled one with new data and strobes,
+  so a shape that the pool missed is not sent in that mix. Windows must be powers of two and aligned to
+  their size.
 - The Murphi models leave out DECERR, refresh claims, the power unit's hold, more than one bank and reset.
 - `pd_after_access` reaches the write-to-PDE spacing exactly but the read-to-PDE spacing only with four
   cycles to spare, because the idle condition waits for the issued-read FIFOs to empty.
