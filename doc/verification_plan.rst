@@ -60,11 +60,11 @@ generators.
      - 64
      - 300
    * - ``soak_*``
-     - 64 for each of the four mixes, and 64 more for the bursts of ``soak_pd_hysteresis`` before the soak
-     - from about 500 to several thousand, by run length
+     - up to 64 for each of the four mixes, and 64 more for the bursts of ``soak_pd_hysteresis`` before the soak
+     - from about 500 to about 3,800, by run length
    * - every other test
-     - 64 for each mix
-     - from 200 to about 5,000
+     - up to 64 for each mix
+     - from 40 to about 8,200
 
 .. list-table::
    :header-rows: 1
