@@ -144,7 +144,7 @@ while layout is incomplete.
 - Planted fault 1 leaves the logic unchanged and is proved equivalent by eqy at DEPTH 4 only, because eqy needs over an hour at the product depths (Verification plan, Planted faults).
 - Ten cover-point bins and the register file's elaboration-time functions are excluded from coverage, each with its reason (Verification plan, Exclusions).
 - `idle_first_order` decides queued requests from the ports and assumes that the front end emits units in acceptance order, which the front-end unit note states and the interface specification does not.
-- Random tests other than `rand_*` solve at most 500 bursts and replay solved ones (Verification plan, Random traffic), and their address windows must be powers of two aligned to their size.
+- Each traffic mix solves a pool of bursts (64 by default, 300 or 500 in the `rand_*` tests) and later bursts replay a pooled shape, so a shape the pool missed is not sent in that mix, and address windows must be powers of two aligned to their size (Verification plan, Random traffic).
 - The Murphi models leave out DECERR, refresh claims, the power unit's hold, more than one bank and reset (Protocol models, Ordering model and Pipeline model).
 - `pd_after_access` reaches the write-to-PDE spacing exactly but the read-to-PDE spacing only with four cycles to spare, because the idle condition waits for the issued-read FIFOs to empty.
 - A read DECERR and a write DECERR in the same cycle give one DECERR pulse, and the sticky ERR bit still shows it (Interface specification, Control and status).
