@@ -1191,6 +1191,7 @@ module phc_tb_top;
   `include "phc_tests_soak.svh"
   `include "phc_tests_retention.svh"
   `include "phc_tests_drain.svh"
+  `include "phc_tests_rready.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -1254,6 +1255,7 @@ module phc_tb_top;
         if (!found) soak_tests(test_name, found);
         if (!found) retention_tests(test_name, found);
         if (!found) drain_tests(test_name, found);
+        if (!found) rready_tests(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase
