@@ -345,4 +345,4 @@ recorded here in the same form.
        for room. The scheduler checker asserts both bounds that way.
      - ``rready_low_writes``, ``rready_low_promoted_allbank``, ``rready_low_promoted_perbank``;
        ``cover_irf_full`` (RL of 63) with the wait-bound assertions of the scheduler checker
-     - ``cover_irf_full`` passes, the three ``rready_low`` tests are not yet in the tree
+     - passes

@@ -323,6 +323,10 @@ Scheduler and read return path
    * - Insert in the cycle of an RDA, ACT or PRE to its bank
      - ``insert_race``
      -
+   * - RREADY held low: queued reads still issue, the issued-read FIFO takes 32 reads for RL + 3 cycles
+       each, and writes keep their wait bound and get B
+     - ``rready_low_writes``, ``rready_low_promoted_allbank``, ``rready_low_promoted_perbank``
+     - ``cg_rrp_event`` (issued-read FIFO full), ``cg_axi_stall`` (R long stall)
    * - Per-ID return order, one beat per cycle, orphan beats dropped
      - ``single_id_stream``, ``regs_w1c``
      - ``cg_rrp_event``
@@ -509,6 +513,10 @@ the case happened are listed here.
    * - D8
      - ``pd_hold_debt_bound``
      - ``cg_fpu_power`` (exit by debt)
+   * - D15
+     - ``rready_low_writes``, ``rready_low_promoted_allbank``, ``rready_low_promoted_perbank``,
+       ``cover_irf_full``
+     - ``cg_rrp_event.cp_kind.irf_full_pc0``, ``irf_full_pc1``
 
 Known weaknesses
 ----------------

@@ -190,7 +190,6 @@ while layout is incomplete.
 - The wait bound past the age cap (Interface specification, Wait bound) is derived by reasoning and asserted
   by the scheduler checker in every test, but it is not proved. For a read linked to a queued write it counts the
   whole write queue as row misses, which is far above any wait seen.
-- The tests of design-review case D15 (writes while RREADY is held low) are not yet in the tree.
 - The power-down decision raises the schedulers' hold in its own cycle from the claim flags of both refresh
   engines, a path through three units that the unit-by-unit layout budgets only as port delays. It meets
   timing in `make synth`, which times the whole block. The switch drain decision is registered.
