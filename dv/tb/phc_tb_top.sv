@@ -1244,6 +1244,7 @@ module phc_tb_top;
   `include "phc_tests_soak.svh"
   `include "phc_tests_retention.svh"
   `include "phc_tests_drain.svh"
+  `include "phc_tests_rready.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -1312,6 +1313,7 @@ module phc_tb_top;
         if (!found) soak_tests(test_name, found);
         if (!found) retention_tests(test_name, found);
         if (!found) drain_tests(test_name, found);
+        if (!found) rready_tests(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase
