@@ -50,6 +50,12 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_s
 export ROUTING_LAYER_ADJUSTMENT = 0.20
 endif
 
+# the macro placer left pin edges 4 um from the next macro, so the macros are placed by hand, ports off their edges
+ifeq ($(PHC_UNIT),phc_rrp)
+export MACRO_PLACEMENT_TCL = $(PHC_ROOT)/syn/asap7/rrp_macros.tcl
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude left:* -exclude right:*
+endif
+
 # two router spacing violations in the tracker's runs sat between the clock pin and pins on the next track,
 # and its ports fill a small part of its edges
 ifeq ($(PHC_UNIT),phc_btt)
