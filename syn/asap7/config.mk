@@ -48,8 +48,6 @@ export PHC_HOLD_BUFFER_PERCENT = 100
 # one leaf buffer per macro, because a shared leaf wire detours around macros and routes far slower than estimated
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 4 \
   -macro_clustering_max_diameter 2
-# global routing of the front end with one leaf per macro overflowed two edges at the platform's 25%
-export ROUTING_LAYER_ADJUSTMENT = 0.20
 endif
 
 # the macro placer left pin edges 4 um from the next macro, so the macros are placed by hand, ports off their edges
