@@ -640,9 +640,8 @@ checker's ``a_freeze_no_tick``.
 
 The wait bound past the age cap (Interface specification, Wait bound) is derived by reasoning and asserted
 by the scheduler checker in every test, but it is not proved. For a read linked to a queued write it counts
-the whole write queue as row misses, which is far above any wait seen. The starvation tests' own pass limit
-is tighter than that bound, by 29 cycles with the reset table of point 0 and MIN_BATCH 2. Every wait seen
-is far below both, and the scheduler checker asserts the specification's bound.
+the whole write queue as row misses, which is far above any wait seen. The starvation tests with MIN_BATCH
+of 2 or more take the same bound as their pass limit, and those with MIN_BATCH below 2 a fixed limit.
 
 The device reset hold is checked against the earliest release that the specification allows. The design
 releases the device reset 3 cycles after that point, so a hold shortened by up to 3 cycles would pass.

@@ -93,8 +93,9 @@
     int claim = t.refwait + close + t.rp + ((t.rrefd > t.rrd_s) ? t.rrefd : t.rrd_s) +
         (all_bank ? t.rfc_ab : t.rfc_pb);
     int exit = t.pd + t.xp + 4;
-    int bound = min_batch * (miss_rd + miss_wr) + t.rtw + t.wl + 2 + t.wtr_l + exit + 4 +
-        claims * claim;
+    int room = 8 * ((t.rl > 59) ? t.rl - 59 : 0);
+    int bound = (min_batch + 1) * (miss_rd + miss_wr) + t.rtw + t.wl + 2 + t.wtr_l + exit + 5 +
+        room + claims * claim;
     if (write) bound += 64 * (t.ccd_l + t.ccd_s) + miss_wr;
     else bound += 32 * (t.ccd_l + t.ccd_s) + miss_rd;
     return bound;
