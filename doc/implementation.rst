@@ -363,24 +363,37 @@ decision is registered.
 Layout runs
 ~~~~~~~~~~~
 
+The refresh engine, the power unit, the register file and the tracker pass every criterion on the current
+RTL and constraints. The tracker's two routing violations of its earlier runs, metal spacing on M5 between
+the clock pin and table-input pins on the neighbouring tracks, are gone with its pins on every other track.
+
 The front end's layout figures are from its second run, before the change to one clock leaf buffer
 per RAM macro. Its hold miss, the best of three runs, is at the address pins of a write data buffer macro
 whose clock leaf wire was shared with a second macro, so after routing the macro's clock arrived about
 200 ps after the flops' instead of the estimated 78 ps. The fix, one leaf buffer per macro, has been
 measured only up to global routing on a copy of a placement, where the worst hold at the macro pins went
 from −138.7 ps to −6.4 ps. The third run, with the fix, stopped in global routing with two overflowing edges
-(one on M4, one on M6). The lower routing layer adjustment of the units with RAM macros (20%) has not been
-run yet.
+(one on M4, one on M6). A lower routing layer adjustment for the units with RAM macros was set in the
+configuration but never took effect, because the platform's global routing script sets its own, so the
+setting was removed.
 
-The tracker's two routing violations, the best of two runs, are metal spacing on M5 at the bottom edge of
-the die, between the clock pin and the table-input pins on the neighbouring tracks (``phc_fpu_tbl[247]``
-and ``[248]``). The tracker's pins now go on every other track, which has not been run.
+The read return path's first run stopped in detailed routing after more than four hours, with about 8,000
+violations left after most of the first iteration. Global routing of the same configuration has no
+overflow on any layer, because the fault is local pin access. Every pin of ``fakeregfile_64x64`` is on its
+west edge on M4, and the macro placer had put 11 of the 16 macros with that edge 4 µm from the back of the
+next macro, where the halos leave no room for cells. A further 260 ports sat on the die edge just behind
+macros. Detailed routing of a window cut from that placement left 1,319 violations after the first pass and
+14 after the fourth, against 657 and 2 for a hand placement. The macros are now placed by hand in four
+columns of four (``syn/asap7/rrp_macros.tcl``), every pin edge facing a 24 µm channel, and no ports go on
+the left and right edges. Global routing of that placement has no overflow and 4.4% less wire. The write
+mask of each pseudo-channel drives 512 macro pins across 143 µm, and its setup slack after clock tree
+synthesis was +30.7 ps at the slow corner with placement estimates, so it can fail after routing. A
+registered mask bit per macro column would remove that path. The second full run of the read return path
+had not finished when these figures were taken.
 
-The refresh engine, the power unit, the register file and the tracker have changed RTL since their runs,
-and the first three were laid out with earlier constraints. The read return path's first run has been in
-detailed routing for more than two hours, with about 8,000 violations left after most of the first
-iteration. Its RTL has not changed since the run started. The read return path, the two scheduler queues
-and the scheduler have no layout result, and their timing comes from ``make synth`` only.
+The two scheduler queues and the scheduler have not been laid out, and their timing comes from
+``make synth`` only.
 
-Hold repair added 2,641 hold buffers after clock tree synthesis in the front end's third run, and its
-buffers made up 4,028 of the power unit's 8,837 cells in that unit's run.
+Hold repair added 2,641 hold buffers after clock tree synthesis in the front end's third run. In the runs
+on the current RTL it added 124 in the refresh engine, 923 in the power unit, 1,202 in the register file and
+3 in the tracker.

@@ -93,7 +93,7 @@ Peak is one 512-bit R beat per cycle.
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, path in Synthesis and layout (Synthesis) | not negative | +557.7 ps | `make synth` |
 | cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis) | | 233,671 and 23,310 | `make synth` |
 | flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,236, on the RTL before the registered switch drain and the interval lengths of the refresh engine | `make flops` |
-| synthesized netlist, one top-level test | passes | `smoke` seed 1 passes on the netlist of the current RTL (67,106 cycles, 10 checks, about 40 minutes with two jobs, build included); `rand_mixed` seed 11 passed, run by hand, on the netlist of an older RTL | `make gate-sim` |
+| synthesized netlist, one top-level test | passes | `smoke` seed 1 passes on the netlist of the current RTL with the full device reset hold (67,106 cycles, 10 checks, about 40 minutes with two jobs, build included), run before the testbench's latest changes; `rand_mixed` seed 11 passed, run by hand, on the netlist of an older RTL | `make gate-sim` |
 | synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release, on the netlist of the current RTL (471 s) | `make gate-x` |
 
 Wall time of each `make ci` stage, in the run described in the Verification plan (Regression run):
@@ -110,11 +110,11 @@ gate-level runs, with the corners and columns of this table (Layout) and the sta
 | unit | top module | cells | flops | area (um^2) | utilization | setup WC (ps) | hold BC (ps) | routing DRC | make target |
 |---|---|---|---|---|---|---|---|---|---|
 | front end | `phc_fe` | 16,216 | 1,056 | 5,763.0 | 33.4% | +483.6 | -50.8 (miss) | 0 | `make pnr PHC_UNIT=phc_fe` |
-| refresh engine (one) | `phc_ref` | 1,711 | 94 | 173.7 | 47.9% | +1110.8 | +6.2 | 0 | `make pnr PHC_UNIT=phc_ref` |
-| frequency and power unit | `phc_fpu` | 8,837 | 523 | 833.1 | 64.5% | +746.8 | +6.7 | 0 | `make pnr PHC_UNIT=phc_fpu` |
-| register file | `phc_regs` | 12,822 | 1,394 | 1425.5 | 50.1% | +337.2 | +6.7 | 0 | `make pnr PHC_UNIT=phc_regs` |
-| bank and timing tracker (one) | `phc_btt` | 16,079 | 1,936 | 1950.9 | 45.2% | +991.3 | +6.3 | 2 (miss) | `make pnr PHC_UNIT=phc_btt` |
-| read return path | `phc_rrp` | not run | | | | | | | `make pnr PHC_UNIT=phc_rrp` |
+| refresh engine (one) | `phc_ref` | 1,806 | 126 | 187.0 | 49.1% | +1168.7 | +5.5 | 0 | `make pnr PHC_UNIT=phc_ref` |
+| frequency and power unit | `phc_fpu` | 7,459 | 525 | 734.3 | 56.6% | +785.1 | +7.3 | 0 | `make pnr PHC_UNIT=phc_fpu` |
+| register file | `phc_regs` | 12,672 | 1,394 | 1416.3 | 49.8% | +237.3 | +5.8 | 0 | `make pnr PHC_UNIT=phc_regs` |
+| bank and timing tracker (one) | `phc_btt` | 14,536 | 1,936 | 1819.7 | 45.8% | +1196.9 | +4.3 | 0 | `make pnr PHC_UNIT=phc_btt` |
+| read return path | `phc_rrp` | not finished | | | | | | | `make pnr PHC_UNIT=phc_rrp` |
 | scheduler write queue | `phc_sch_wq` | not run | | | | | | | `make pnr PHC_UNIT=phc_sch_wq` |
 | scheduler read queue | `phc_sch_rq` | not run | | | | | | | `make pnr PHC_UNIT=phc_sch_rq` |
 | scheduler (one), queues as macros | `phc_sch` | not run | | | | | | | `make pnr PHC_UNIT=phc_sch` |
@@ -124,12 +124,13 @@ gate-level runs, with the corners and columns of this table (Layout) and the sta
 Each line is a missed target, a weakness or an item not yet built, with its reason. No release is declared
 while layout is incomplete.
 
-- Layout (`make pnr`) is incomplete. The read return path, both scheduler queues and the scheduler have no result, the front end misses hold and the tracker has two routing violations (Synthesis and layout, Layout runs).
+- Layout (`make pnr`) is incomplete. The read return path, both scheduler queues and the scheduler have no result, and the front end misses hold by 50.8 ps, its best of three runs (Synthesis and layout, Layout runs).
 - Hold repair adds many buffers, because the 50 ps clock uncertainty applies to hold as well (Synthesis and layout, Layout runs).
 - CI took about 48 minutes against its aim of thirty, mostly in the test stage, whose time goes mainly to the constraint solver behind `randomize()` (Verification plan, Regression run).
 - The design has 23,236 flops (`make flops`) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
 - The wait bound past the age cap (Interface specification, Wait bound) is asserted in every test but not proved (Verification plan, Known weaknesses).
 - The power-down decision's path through three units is budgeted only as port delays in the unit-by-unit layout, and it meets timing in `make synth` (Synthesis and layout, Layout).
+- The device model checks the device reset hold against the earliest release the specification allows, and the design releases 3 cycles later, so a hold up to 3 cycles short would pass (Verification plan, Known weaknesses).
 - The device model's forced-close and temperature margins are its own allowances on top of the limit of the interface specification (Debt).
 - The planted-fault table holds 14 faults in control logic and 16 in data logic against half in each, because rows leave it only when their line is gone (Verification plan, Planted faults).
 - `soak_tight_units` at seed 20003, seen in a seed sweep outside the lists, stops in the testbench when `randomize()` finds no burst for its address windows. This testbench fault is not fixed, and no design check had failed.
