@@ -145,13 +145,15 @@ carry the pseudo-channel as a coverpoint of their own.
 data file per run. ``make coverage`` merges the data files of those runs with ``verilator_coverage`` and
 reports every bin with its hit count in ``build/tests/cover_points.txt``. It fails when a passing test wrote
 no coverage data, when line or branch coverage of ``rtl/`` is below 90%, or when a bin is neither hit nor
-listed in ``dv/coverage_exclusions.list`` with a reason. An exclusion that names no bin fails as well. A
+listed in ``dv/coverage_exclusions.list`` with a reason. An exclusion that names no bin fails as well, and so
+does an excluded bin that a run hits, because the data then contradict its reason. A
 failing run ends in ``$fatal`` and writes no data, so the runs of a known issue add nothing to the figures.
 
 Exclusions
 ~~~~~~~~~~
 
-The excluded bins are those that the interface specification or AXI4 rules out:
+The excluded bins are those that the interface specification or AXI4 rules out, and one pair that no test
+reaches yet:
 
 * FIXED bursts longer than 16 beats and WRAP bursts of other lengths than 2, 4, 8 and 16 are outside AXI4,
   and the address sequence of an illegal WRAP is unspecified, so the reference memory cannot check one.
@@ -159,8 +161,11 @@ The excluded bins are those that the interface specification or AXI4 rules out:
   valid at the port, which ends power-down first.
 * SRX never follows SRE by exactly tCKESR, because the clock-change handshake starts only after tCKESR.
 * A read is never exactly RL + 2 before PDE or SRE, because both wait for the issued-read FIFOs to empty.
-* The debt reaches P only for P of one. A claim starts at max(P − 1, 1), and the debt-bound constraints make
-  it end before the next tick, also across a power-down hold.
+* The debt reaches P above one only around the start of refresh after SRX or device reset release. A claim that
+  starts at a tick, at max(P − 1, 1), ends before the next tick under the debt-bound constraints, also
+  across a power-down hold. The first claim after the exit phase can start at P − 1 anywhere in the
+  interval, so a tick that lands before its REF takes the debt to P. This is within the debt bound, but no
+  test aims a tick at that window, so the bins of P from 2 to 8 are excluded until a directed test does.
 
 The one exclusion from line and branch coverage is the register file's elaboration-time functions.
 

@@ -47,6 +47,7 @@ END {
 code_rc=$?
 
 # cover points: every bin of every covergroup, hit or excluded with a reason
+# An excluded bin that a run hits fails as well, because the data contradict its reason.
 awk -F"'" 'FNR == 1 { pass++ }
 pass == 1 && !/^[ \t]*(#|$)/ {
   name = $0; sub(/[ \t].*/, "", name); reason = $0; sub(/^[^ \t]+[ \t]*/, "", reason)
@@ -61,7 +62,10 @@ pass == 2 && /^C / {
   }
   if (type != "covergroup" || kind != "") next
   count = $3 + 0; total++
-  if (name in excluded) { used[name] = 1; exc++; status = "excluded, " excluded[name] }
+  if (name in excluded && count > 0) {
+    used[name] = 1; contradicted[name] = count; status = "EXCLUDED BUT HIT, " excluded[name]
+  }
+  else if (name in excluded) { used[name] = 1; exc++; status = "excluded, " excluded[name] }
   else if (count > 0) { hit++; status = "" }
   else { unhit++; status = "UNHIT" }
   printf "%10d  %s%s\n", count, name, status == "" ? "" : "  (" status ")" | "sort -k2"
@@ -69,6 +73,9 @@ pass == 2 && /^C / {
 END {
   close("sort -k2")
   for (name in used) if (!used[name]) { printf "exclusion names no cover point: %s\n", name; bad++ }
+  for (name in contradicted) {
+    printf "excluded bin hit %d times, so its reason does not hold: %s\n", contradicted[name], name; bad++
+  }
   if (total == 0) { print "no cover points found in the coverage data"; exit 1 }
   printf "cover points: %d of %d bins hit, %d excluded, %d unhit\n", hit, total, exc, unhit
   exit (unhit > 0 || bad > 0) ? 1 : 0

@@ -142,6 +142,7 @@ while layout is incomplete.
 - A scheduler queue drops an insert into a full queue when no column is picked in the same cycle. This cannot happen while reorder-buffer and write-buffer slots equal the queue depths, and a bound assertion checks that none arrives.
 - Planted fault 1 leaves the logic unchanged and is proved equivalent by eqy at DEPTH 4 only, because eqy needs over an hour at the product depths (Verification plan, Planted faults).
 - Ten cover-point bins and the register file's elaboration-time functions are excluded from coverage, each with its reason (Verification plan, Exclusions).
+- The debt reaching P with P above one, possible only when a tick lands before the first REF after SRX or reset release, is excluded from cover points because no test aims a tick there, although the debt bound allows it (Verification plan, Exclusions).
 - `idle_first_order` decides queued requests from the ports and assumes that the front end emits units in acceptance order, which the front-end unit note states and the interface specification does not.
 - Each traffic mix solves a pool of bursts (64 by default, 300 or 500 in the `rand_*` tests) and later bursts replay a pooled shape, so a shape the pool missed is not sent in that mix, and address windows must be powers of two aligned to their size (Verification plan, Random traffic).
 - The Murphi models leave out DECERR, refresh claims, the power unit's hold, more than one bank and reset (Protocol models, Ordering model and Pipeline model).
