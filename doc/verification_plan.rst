@@ -146,8 +146,8 @@ data file per run. ``make coverage`` merges the data files of those runs with ``
 reports every bin with its hit count in ``build/tests/cover_points.txt``. It fails when a passing test wrote
 no coverage data, when line or branch coverage of ``rtl/`` is below 90%, or when a bin is neither hit nor
 listed in ``dv/coverage_exclusions.list`` with a reason. An exclusion that names no bin fails as well, and so
-does an excluded bin that a run hits, because the data then contradict its reason. A
-failing run ends in ``$fatal`` and writes no data, so the runs of a known issue add nothing to the figures.
+does an excluded bin that a run hits, because the data then contradict its reason. A failing run ends in
+``$fatal`` and writes no data, so the runs of a known issue add nothing to the figures.
 
 Exclusions
 ~~~~~~~~~~
