@@ -91,7 +91,8 @@ The Prato-HBMC architecture (Budgets) allows about 17,000 flops, so that layout 
 technology mapping (``proc``, ``opt``, ``memory -nomap``). ``scripts/flop_groups.py`` then adds up the width
 of every flop cell and the bits of every array that the ASAP7 build keeps in flops. The count agrees with
 ``make synth`` to within a few tens of flops per unit (24,112 against 24,120 in all, on the RTL before the
-changes below). Every figure counts both pseudo-channels.
+changes below). Every figure counts both pseudo-channels. The table is from the RTL before the registered
+switch drain and the interval lengths of the refresh engine, and the current RTL has 23,300.
 
 .. list-table::
    :header-rows: 1

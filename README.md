@@ -92,7 +92,7 @@ Peak is one 512-bit R beat per cycle.
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, path in Synthesis and layout (Synthesis) | not negative | +557.7 ps | `make synth` |
 | cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis) | | 233,671 and 23,310 | `make synth` |
-| flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,236, on the RTL before the registered switch drain and the interval lengths of the refresh engine | `make flops` |
+| flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,300 | `make flops` |
 | synthesized netlist, one top-level test | passes | `smoke` seed 1 passes on the netlist of the current RTL with the full device reset hold (67,106 cycles, 10 checks, about 40 minutes with two jobs, build included), run before the testbench's latest changes; `rand_mixed` seed 11 passed, run by hand, on the netlist of an older RTL | `make gate-sim` |
 | synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release, on the netlist of the current RTL (471 s) | `make gate-x` |
 
@@ -127,7 +127,7 @@ while layout is incomplete.
 - Layout (`make pnr`) is incomplete. The read return path, both scheduler queues and the scheduler have no result, and the front end misses hold by 50.8 ps, its best of three runs (Synthesis and layout, Layout runs).
 - Hold repair adds many buffers, because the 50 ps clock uncertainty applies to hold as well (Synthesis and layout, Layout runs).
 - CI took about 48 minutes against its aim of thirty, mostly in the test stage, whose time goes mainly to the constraint solver behind `randomize()` (Verification plan, Regression run).
-- The design has 23,236 flops (`make flops`) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
+- The design has 23,300 flops (`make flops`) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
 - The wait bound past the age cap (Interface specification, Wait bound) is asserted in every test but not proved (Verification plan, Known weaknesses).
 - The power-down decision's path through three units is budgeted only as port delays in the unit-by-unit layout, and it meets timing in `make synth` (Synthesis and layout, Layout).
 - The device model checks the device reset hold against the earliest release the specification allows, and the design releases 3 cycles later, so a hold up to 3 cycles short would pass (Verification plan, Known weaknesses).
