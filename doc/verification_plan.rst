@@ -152,8 +152,7 @@ does an excluded bin that a run hits, because the data then contradict its reaso
 Exclusions
 ~~~~~~~~~~
 
-The excluded bins are those that the interface specification or AXI4 rules out, and one pair that no test
-reaches yet:
+The excluded bins are those that the interface specification or AXI4 rules out:
 
 * FIXED bursts longer than 16 beats and WRAP bursts of other lengths than 2, 4, 8 and 16 are outside AXI4,
   and the address sequence of an illegal WRAP is unspecified, so the reference memory cannot check one.
@@ -161,11 +160,6 @@ reaches yet:
   valid at the port, which ends power-down first.
 * SRX never follows SRE by exactly tCKESR, because the clock-change handshake starts only after tCKESR.
 * A read is never exactly RL + 2 before PDE or SRE, because both wait for the issued-read FIFOs to empty.
-* The debt reaches P above one only around the start of refresh after SRX or device reset release. A claim that
-  starts at a tick, at max(P − 1, 1), ends before the next tick under the debt-bound constraints, also
-  across a power-down hold. The first claim after the exit phase can start at P − 1 anywhere in the
-  interval, so a tick that lands before its REF takes the debt to P. This is within the debt bound, but no
-  test aims a tick at that window, so the bins of P from 2 to 8 are excluded until a directed test does.
 
 The one exclusion from line and branch coverage is the register file's elaboration-time functions.
 
@@ -348,13 +342,15 @@ Refresh
      - ``ref_rounding``, ``ref_temp_mid_window``, every test (device model)
      - ``cg_ref_temp``
    * - Debt between minus the pull-in bound and P
-     - ``postpone_p1``, ``regs_pullin_gap``, debt-bound proofs (``make formal``, tasks debt_pb and debt_ab)
+     - ``postpone_p1``, ``regs_pullin_gap``, ``cover_debt_at_bound``, debt-bound proofs (``make formal``,
+       tasks debt_pb and debt_ab)
      - ``cg_ref_debt``
    * - Interval from device reset release and SRX, no claim or request until refresh starts, a tick to P
        dropped, debt below P when refresh starts
-     - every test (initialization), ``switch_all_pairs``, ``cover_switch_pairs``, the debt-bound proofs and
-       every other refresh task with the exit phase as a free input (``make formal``)
-     -
+     - every test (initialization), ``switch_all_pairs``, ``cover_switch_pairs``, ``cover_debt_at_bound``,
+       the debt-bound proofs and every other refresh task with the exit phase as a free input
+       (``make formal``)
+     - ``cg_ref_debt`` (P reached with P above one)
    * - Opportunistic refresh only when the target is idle, pull-in counted
      - ``refresh_counters_match``, ``regs_counters``
      - ``cg_ref_command``

@@ -7,6 +7,7 @@
   int rt_restarts;
   int rt_mrs_count[2];
   longint rt_mr0_at[2];
+  longint rt_mr_last_at[2];
   longint rt_first_ref_at[2];
   int rt_mrs_before_ref[2];
   bit rt_dev_up;
@@ -21,6 +22,7 @@
     rt_restart_at[pc] = cycle_count;
     rt_mrs_count[pc] = 0;
     rt_mr0_at[pc] = -1;
+    rt_mr_last_at[pc] = -1;
     rt_first_ref_at[pc] = -1;
     rt_mrs_before_ref[pc] = -1;
   endfunction
@@ -42,6 +44,7 @@
       end
       if (kind == PHC_ROW_MRS) begin
         if (rt_mrs_count[pc] == 0) rt_mr0_at[pc] = cycle_count;
+        rt_mr_last_at[pc] = cycle_count;
         rt_mrs_count[pc]++;
       end
       if (kind == PHC_ROW_REFAB || kind == PHC_ROW_REFPB) begin
@@ -285,6 +288,79 @@
     wait_idle();
   endtask
 
+  // Switches to the same point with tXS stepped by one cycle over a whole interval, with the
+  // temperature flag high so that P - 1 ticks fit into the exit phase. Refresh starts at a debt of
+  // P - 1, and in some step the next tick lands between the start and the first REF, which takes
+  // the debt to P. The refresh checker and the device models check the bound and the refreshes.
+  task automatic rt_debt_at_bound(int mode, int target, int post, int pull,
+                                  phc_dev_pkg::phc_timing_t t);
+    int interval = rt_interval(mode, 1'b1, t);
+    int first_xs = post * interval - interval / 2 - 8 * t.mrd;
+    int landed = 0;
+    string label = $sformatf("%s P %0d", (mode == int'(PHC_REF_PER_BANK)) ? "per-bank" : "all-bank",
+                             post);
+    temp_hot = 1'b1;
+    set_refresh(mode, 1, post, pull, 0, 1, 0);
+    dev_refresh_cfg(mode, post);
+    t.xs = first_xs;
+    program_table(target, t);
+
+    for (int step = 0; step < interval; step++) begin
+      string where = $sformatf("%s, tXS %0d", label, t.xs);
+      string broken = rule_break(t, mode, post, pull, 1'b0);
+      int count = rt_restarts;
+      int waited = 0;
+      check(broken == "", $sformatf("%s: table breaks the %s constraint", where, broken));
+      table_write(target, PHC_TF_XS, t.xs);
+      apb_write(PHC_R_CTRL, 32'h100 | 32'(target));
+      rt_wait_restart(count, RT_WAIT_LIMIT, where);
+      pw_switch_wait(target);
+      check_rules(where, mode, post, pull, 1'b0);
+      while ((rt_first_ref_at[0] < 0 || rt_first_ref_at[1] < 0) && waited < RT_WAIT_LIMIT) begin
+        @(posedge clk);
+        waited++;
+      end
+
+      // refresh starts tMRD after MR7, and a tick due then or before the REF reaches P
+      for (int pc = 0; pc < 2; pc++) begin
+        longint start = rt_mr_last_at[pc] + longint'(t.mrd) - rt_restart_at[pc];
+        longint first = rt_first_ref_at[pc] - rt_restart_at[pc];
+        longint ticks = (start - 1) / longint'(interval);
+        longint next = (ticks + 1) * longint'(interval);
+        check(rt_first_ref_at[pc] >= 0, $sformatf("%s: PC%0d issued no REF", where, pc));
+        check(ticks >= longint'(post - 1), $sformatf(
+              "%s: PC%0d refresh starts %0d cycles after SRX, before tick %0d", where, pc, start,
+              post - 1));
+        if (next <= first) landed++;
+        if (pc == 0)
+          $display("[%0d] %s: refresh start %0d, first REF %0d, next tick %0d cycles after SRX",
+                   cycle_count, where, start, first, next);
+      end
+      t.xs++;
+    end
+    check(landed > 0, $sformatf("%s: no tick fell between the start of refresh and the first REF",
+                                label));
+    $display("[%0d] %s: %0d of %0d starts had a tick from the start of refresh to the first REF",
+             cycle_count, label, landed, 2 * interval);
+  endtask
+
+  // per-bank P 5 at point 1, then all-bank P 8 at point 2 with the shortest tREFIab that the
+  // all-bank debt bound allows, so that seven ticks fit into an exit phase of legal tXS
+  task automatic rt_cover_debt_at_bound();
+    phc_dev_pkg::phc_timing_t t = phc_dev_pkg::reset_table(1);
+    int closing;
+    rt_debt_at_bound(int'(PHC_REF_PER_BANK), 1, 5, 2, t);
+    cv_unit_check(pw_random_unit());
+
+    t = phc_dev_pkg::reset_table(2);
+    closing = (t.ras > t.rtp) ? t.ras : t.rtp;
+    if (t.wl + 2 + t.wr > closing) closing = t.wl + 2 + t.wr;
+    t.refi_ab = 2 * (t.refwait + closing + t.rp + t.rfc_ab + 1) + 1;
+    rt_debt_at_bound(int'(PHC_REF_ALL_BANK), 2, 8, 1, t);
+    temp_hot = 1'b0;
+    cv_unit_check(pw_random_unit());
+  endtask
+
   task automatic retention_tests(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -298,6 +374,7 @@
       "pd_cont_off_neg_ab": rt_pd_continuous(int'(PHC_REF_ALL_BANK), -2);
       "pd_cont_off_zero_pb": rt_pd_continuous(int'(PHC_REF_PER_BANK), 0);
       "pd_cont_off_neg_pb": rt_pd_continuous(int'(PHC_REF_PER_BANK), -2);
+      "cover_debt_at_bound": rt_cover_debt_at_bound();
       default: found = 1'b0;
     endcase
   endtask

@@ -88,7 +88,7 @@ Peak is one 512-bit R beat per cycle.
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
 | scheduler queue proofs at DEPTH 4: age order, nothing lost or duplicated, a linked entry after its write | proved | all pass, k-induction at depth 2 | `make formal` |
 | line and branch coverage of `rtl/`, over Verilator's coverage points (1,087 line and 393 branch points) | 90% each | 99.4% line, 98.5% branch | `make coverage` |
-| cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 268 of 278 hit, 10 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
+| cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 270 of 278 hit, 8 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, path in Synthesis and layout (Synthesis) | not negative | +557.7 ps | `make synth` |
 | cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis) | | 233,671 and 23,310 | `make synth` |
@@ -142,8 +142,7 @@ while layout is incomplete.
 - The scheduler queue proof takes the link bit as given, so the scheduler's choice of the linked write is checked in simulation only (Scheduler, Formal proof).
 - A scheduler queue drops an insert into a full queue when no column is picked in the same cycle. This cannot happen while reorder-buffer and write-buffer slots equal the queue depths, and a bound assertion checks that none arrives.
 - Planted fault 1 leaves the logic unchanged and is proved equivalent by eqy at DEPTH 4 only, because eqy needs over an hour at the product depths (Verification plan, Planted faults).
-- Ten cover-point bins and the register file's elaboration-time functions are excluded from coverage, each with its reason (Verification plan, Exclusions).
-- The debt reaching P with P above one, possible only when a tick lands before the first REF after SRX or reset release, is excluded from cover points because no test aims a tick there, although the debt bound allows it (Verification plan, Exclusions).
+- Eight cover-point bins and the register file's elaboration-time functions are excluded from coverage, each with its reason (Verification plan, Exclusions).
 - `idle_first_order` decides queued requests from the ports and assumes that the front end emits units in acceptance order, which the front-end unit note states and the interface specification does not.
 - Each traffic mix solves a pool of bursts (64 by default, 300 or 500 in the `rand_*` tests) and later bursts replay a pooled shape, so a shape the pool missed is not sent in that mix, and address windows must be powers of two aligned to their size (Verification plan, Random traffic).
 - The Murphi models leave out DECERR, refresh claims, the power unit's hold, more than one bank and reset (Protocol models, Ordering model and Pipeline model).
