@@ -195,16 +195,21 @@ Regression run
 faults, beside the test stage, each into its own log in ``build/ci``, because the builds of the test stage
 leave most cores idle. Coverage and the planted faults follow once all of these pass.
 
-The stage times of ``make ci`` in the README (Measured results) come from ``.ci/run`` in a fresh clone with
-an empty HOME, on an 8-core machine that was also running a layout, a full-size synthesis and the
-gate-level X check. The run was cut off by an outside stop while the planted faults ran, after every
-earlier stage had passed, and ``make mutants`` was then run again in the same clone with the same base
-build, where it passed.
+The stage times of ``make ci`` in the README (Measured results) come from two runs of ``.ci/run``, each in a
+fresh clone with an empty HOME on an 8-core machine. The first used all eight cores while a layout ran
+on four threads beside it. The second was pinned to two cores with ``taskset -c 0,1``, so ``nproc`` and
+every job count gave two, and every other process on the machine was kept off those two cores. The first
+run was of the tree before the test ``cover_debt_at_bound`` and the exclusion check of ``make coverage``,
+and the second of the tree before that test, so each had 161 test runs. The tree as it stands, with 163
+test runs, passed ``.ci/run`` on six of the cores (``taskset -c 2-7``) beside a layout on four threads.
 
-The run missed the aim of thirty minutes, mostly in the test stage and the planted faults. Most of the test
-stage's time goes to the constraint solver behind ``randomize()``, which took 70% of the CPU time of
-``decerr_mixed`` seed 41 and 89% of ``rand_mixed`` seed 11, with about 13 satisfiability checks for each
-call.
+Two changes to the testbench brought the test stage down. Tests that are not about initialization program
+a short device reset hold before the initial clock-change grant (Initialization hold), and each traffic
+mix draws from a pool of solved bursts (Random traffic). The 158 runs of the lists before these changes
+took 3,158 s of CPU, the solver included, on the plain build. In the two-core run the 161 runs' own wall
+times, which include the solver, add up to 848 s. The constraint solver behind ``randomize()`` is still
+most of a random test's time, 82% of ``rand_mixed`` seed 11 and 81% of ``decerr_mixed`` seed 41 after the
+initialization hold, with about 11 satisfiability checks for each call.
 
 Features and rules
 ------------------

@@ -82,7 +82,7 @@ Peak is one 512-bit R beat per cycle.
 | per-bank refresh cost on random reads, against refresh off | at most 3% | -0.0% (99.3% of peak with per-bank refresh and with refresh off) | `make test` (perf_refresh_cost) |
 | p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 65 cycles | `make test` (perf_latency) |
 | the same with all-bank refresh | reported only | 106 cycles | `make test` (perf_latency) |
-| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 161 of 161 runs pass, none is a listed known issue; 183 reset-value checks, 187 unit-testbench checks and 147 self-test checks pass | `make test` |
+| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 163 of 163 runs pass, none is a listed known issue; 183 reset-value checks, 187 unit-testbench checks and 147 self-test checks pass | `make test` |
 | refresh engine proofs: debt bound, forced-close progress, claim implies a permitted REF, no claim during the exit phase after reset release and SRX, per mode | proved | all pass, k-induction at depth 8 | `make formal` |
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
@@ -96,11 +96,16 @@ Peak is one 512-bit R beat per cycle.
 | synthesized netlist, one top-level test | passes | `smoke` seed 1 passes on the netlist of the current RTL with the full device reset hold (67,106 cycles, 10 checks, about 40 minutes with two jobs, build included), run before the testbench's latest changes; `rand_mixed` seed 11 passed, run by hand, on the netlist of an older RTL | `make gate-sim` |
 | synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release, on the netlist of the current RTL (471 s) | `make gate-x` |
 
-Wall time of each `make ci` stage, in the run described in the Verification plan (Regression run):
+Wall time in seconds of each `make ci` stage, from `.ci/run` in a fresh clone with an empty HOME on an
+8-core machine, on all eight cores, pinned to two, and for the tree as it stands on six cores beside a
+layout (Verification plan, Regression run). The first five stages run side by side, so the total is less
+than their sum. CI aims at 30 minutes on eight cores and must stay within 80 on two.
 
-| stage | lint | elab | formal | mutant-base | test | coverage | mutants | total |
+| cores | lint | elab | formal | mutant-base | test | coverage | mutants | total |
 |---|---|---|---|---|---|---|---|---|
-| seconds | 98 | 62 | 130 | 758 | 2,157 | 11 | 718 | 2,886 (about 48 minutes) |
+| 8 | 52 | 27 | 57 | 324 | 508 | 4 | 304 | 816 (13.6 minutes) |
+| 2 | 70 | 30 | 221 | 627 | 1,231 | 5 | 656 | 1,892 (31.5 minutes) |
+| 6, beside a layout | 48 | 25 | 65 | 396 | 683 | 6 | 427 | 1,116 (18.6 minutes) |
 
 ### Layout
 
@@ -126,7 +131,6 @@ while layout is incomplete.
 
 - Layout (`make pnr`) is incomplete. The read return path, both scheduler queues and the scheduler have no result, and the front end misses hold by 50.8 ps, its best of three runs (Synthesis and layout, Layout runs).
 - Hold repair adds many buffers, because the 50 ps clock uncertainty applies to hold as well (Synthesis and layout, Layout runs).
-- CI took about 48 minutes against its aim of thirty, mostly in the test stage, whose time goes mainly to the constraint solver behind `randomize()` (Verification plan, Regression run).
 - The design has 23,300 flops (`make flops`) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
 - The wait bound past the age cap (Interface specification, Wait bound) is asserted in every test but not proved (Verification plan, Known weaknesses).
 - The power-down decision's path through three units is budgeted only as port delays in the unit-by-unit layout, and it meets timing in `make synth` (Synthesis and layout, Layout).
