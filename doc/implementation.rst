@@ -389,8 +389,11 @@ columns of four (``syn/asap7/rrp_macros.tcl``), every pin edge facing a 24 µm c
 the left and right edges. Global routing of that placement has no overflow and 4.4% less wire. The write
 mask of each pseudo-channel drives 512 macro pins across 143 µm, and its setup slack after clock tree
 synthesis was +30.7 ps at the slow corner with placement estimates, so it can fail after routing. A
-registered mask bit per macro column would remove that path. The second full run of the read return path
-had not finished when these figures were taken.
+registered mask bit per macro column would remove that path. The second full run, with the hand
+placement, repaired that path to +9.7 ps after global routing but left 12,154 violations after the first
+pass of detailed routing, more than the first run, and had not finished when these figures were taken. The
+window probes left out the ports, which now crowd the top and bottom edges, so the pin placement is the
+next suspect.
 
 The two scheduler queues and the scheduler have not been laid out, and their timing comes from
 ``make synth`` only.

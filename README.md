@@ -129,7 +129,7 @@ gate-level runs, with the corners and columns of this table (Layout) and the sta
 Each line is a missed target, a weakness or an item not yet built, with its reason. No release is declared
 while layout is incomplete.
 
-- Layout (`make pnr`) is incomplete. The read return path, both scheduler queues and the scheduler have no result, and the front end misses hold by 50.8 ps, its best of three runs (Synthesis and layout, Layout runs).
+- Layout (`make pnr`) is incomplete. Both scheduler queues and the scheduler have not been run, the front end misses hold by 50.8 ps (best of three runs), and the read return path does not route, with about 8,000 and 12,154 violations in the first detailed-routing pass of its two runs (Synthesis and layout, Layout runs).
 - Hold repair adds many buffers, because the 50 ps clock uncertainty applies to hold as well (Synthesis and layout, Layout runs).
 - The design has 23,300 flops (`make flops`) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
 - The wait bound past the age cap (Interface specification, Wait bound) is asserted in every test but not proved (Verification plan, Known weaknesses).
