@@ -259,9 +259,15 @@ gate-level run passes it.
 The device models take every INIT write as the testbench drives it on APB, load the value at the grant of a
 handshake whose acknowledge rose during the device reset, and fail a release that comes less than that many
 cycles after the handshake completes. The hold is counted from the edge after the first edge that samples
-``phc_clk_ack`` low, where the second synchronizer flop takes the low. A release without a completed
-handshake fails as well. The device-model self-test runs every reset through this handshake and checks a
-programmed hold and the reset value at their length and one cycle short.
+``phc_clk_ack`` low, where the second synchronizer flop takes the low, which is the first edge at which the
+block can see the completion. A release without a completed handshake fails as well. The device-model
+self-test runs every reset through this handshake and checks a programmed hold and the reset value at their
+length and one cycle short.
+
+This lower limit is exact and cannot be raised, because the interface specification requires the device
+reset to be held for at least INIT.RESET_HOLD cycles and gives no latest release. The design releases the
+device reset 3 cycles after the earliest release. A change that took up to 3 cycles off the design's hold
+would still meet the specification and pass, and so would a release later by any amount.
 
 AXI port
 ~~~~~~~~
@@ -332,6 +338,55 @@ PHY commands and timing
    * - Bank state rules, only PDX in power-down, only SRX in self-refresh
      - every test (device model)
      - ``cg_phy_row`` (PDE, PDX, SRE, SRX)
+   * - MR0 to MR7 in index order as the first commands after the device reset release and after SRX
+     - every test (device model), ``mrs_values``
+     - ``cg_phy_row`` (MRS)
+   * - Clock-change request only in device reset or from tCKESR after SRE, no SRX while the request or the
+       acknowledge is high, clock change only in device reset or self-refresh
+     - every test (device model), ``switch_all_pairs``
+     - ``cg_spacing_exact`` (tCKESR)
+
+Device model
+~~~~~~~~~~~~
+
+Each device model keeps the open row and the time of the last command of every kind per bank, bank group
+and pseudo-channel, and checks each command against every spacing of the timing rules in the cycles of the
+active table. Both commands of a cycle are checked against the state before that cycle. The internal
+precharge of an RDA or WRA is placed at the cycle that the timing rules give, and tRP and the bank state of
+later commands count from there. SRE clears the spacing history, so after SRX only tXS binds, and tCKESR is
+taken from the table in force at SRE.
+
+The table and the refresh configuration are taken at the grant of the clock-change handshake, the edge after
+the acknowledge is first sampled high, and come into force at the device reset release or at SRX. A table
+write after the grant is therefore checked only from the next handshake. SRE and SRX without a handshake, as
+the device-model self-test issues them, take the register image at SRX.
+
+The refresh requirement is checked per bank against the device's own interval of 3,900 ns, not against the
+programmed tREFI. The demand of a bank is the time since its last REFab or REFpb, or since the device reset
+release or SRX, with every clock period counted twice while ``phc_temp_hot`` is high. Self-refresh stops it
+and refresh mode off disables it. The limit follows from the debt range of minus the pull-in bound to P:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Term
+     - Limit
+   * - All-bank mode
+     - (P + pull-in + 1) × 3,900 ns
+   * - Per-bank mode
+     - (P + pull-in + 31) × 3,900 / 16 ns, because a bank can be first in one round of 16 REFpb and last
+       in the next
+   * - Each rise of the flag in the window
+     - two clock periods, the synchronizer delay, during which the engine still counts the cool interval
+   * - Each fall of the flag in the window
+     - the hot periods since the window start or the previous fall, at most (N − 1) >> 1 of the active
+       table, because the count then runs on to the full interval
+
+The forced close needs no term of its own, because the debt bound already places the claim, its forced
+close and its REF inside the interval. The check does not compute the debt in cycles, so it cannot tell a
+REF that was due by the debt from one that was merely early. The refresh checker bound into the refresh
+engine checks the debt itself.
 
 Refresh
 ~~~~~~~
@@ -649,5 +704,9 @@ by the scheduler checker in every test, but it is not proved. For a read linked 
 the whole write queue as row misses, which is far above any wait seen. The starvation tests with MIN_BATCH
 of 2 or more take the same bound as their pass limit, and those with MIN_BATCH below 2 a fixed limit.
 
-The device reset hold is checked against the earliest release that the specification allows. The design
-releases the device reset 3 cycles after that point, so a hold shortened by up to 3 cycles would pass.
+The device reset hold has no upper limit in the specification, so the device model checks only the earliest
+release (Initialization hold).
+
+The device model checks the refresh requirement in nanoseconds and not the debt in cycles, so a REF issued
+later than the debt requires but inside the device's interval passes it (Device model). Only the refresh
+checker and the debt-bound proofs check the debt itself.

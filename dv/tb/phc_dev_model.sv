@@ -5,6 +5,7 @@ module phc_dev_model #(
 ) (
     input logic clk,
     input logic dev_reset_n,
+    input logic clk_req,
     input logic clk_ack,
     input logic row_valid,
     input logic [3:0] row_type,
@@ -34,7 +35,6 @@ module phc_dev_model #(
   // later, which puts it on the bus exactly RL cycles after the command.
 
   localparam int NEVER = -(1 << 28);
-  localparam longint HOT_SYNC_PS = 40_000;
 
   typedef enum int {
     POWER_ACTIVE,
@@ -67,12 +67,24 @@ module phc_dev_model #(
   int unsigned reset_holds_checked = 0;
   int last_reset_held = 0;
 
+  // configuration taken at the grant of a handshake, applied at the release or at SRX
+  bit grant_seen = 1'b0;
+  phc_timing_t grant_tbl = RESET_TABLE_P0;
+  int grant_postpone = int'(PHC_CFG_RST_REF_POST);
+  int grant_pull_in = int'(PHC_CFG_RST_REF_PULL);
+  int grant_mode = REF_PER_BANK;
+  bit req_q = 1'b0;
+
+  // mode registers still to be written after the release or SRX, MR0 first
+  int exit_mr_next = PHC_MR_NUM;
+
   // device state
   int cycle = 0;
   bit in_reset = 1'b1;
   power_state_t power = POWER_ACTIVE;
   logic [1:0] last_point = 2'd0;
   longint last_edge_ps = 0;
+  longint last_dt = 0;
   bit hot_q = 1'b0;
 
   bit bank_open[NUM_BANKS];
@@ -102,10 +114,10 @@ module phc_dev_model #(
 
   // refresh requirement state, weighted picoseconds
   longint demand_ps[NUM_BANKS];
-  bit hot_seen[NUM_BANKS];
-  int hot_rises[NUM_BANKS];
+  longint temp_allowance_ps[NUM_BANKS];
+  int hot_run[NUM_BANKS];
+  int last_rise = NEVER;
   bit gap_flagged[NUM_BANKS];
-  longint forced_close_max_ps = 0;
 
   // counters for the tests
   int unsigned errors = 0;
@@ -284,37 +296,31 @@ module phc_dev_model #(
   endtask
 
   // refresh requirement
-  // The check, per bank, at every edge and so at every REF and at check_final:
-  //   demand <= allowance + hot_factor * forced_close + rises * (tick / 2 + 40 ns)
-  // The debt runs from minus the pull-in bound to P, so a refresh pulled in early can be followed
-  // by P postponed ones. The allowance is (P + pull-in + 1) * 3,900 ns in all-bank mode. In
-  // per-bank mode a bank can be first in one round of 16 and last in the next, 31 REFpb later, so
-  // the allowance is (P + pull-in + 31) * 3,900 / 16 ns.
-  // demand is the time since the bank's last REFab or REFpb (or since device reset release or
-  // SRX), each clock period counted twice while temp_hot is high, so a bank that was cool for
-  // half its allowance may stay hot for a quarter of it. hot_factor is 2 if temp_hot was high
-  // at any edge of the window, else 1. forced_close is the largest
-  // (REFWAIT + max(tRAS, tRTP, WL+2+tWR) + tRP + tRREFD or tRFCab) in time seen since device
-  // reset. rises counts rising edges of temp_hot in the window, and tick is 3,900/16 ns in
-  // per-bank mode and 3,900 ns in all-bank mode. A rise in mid-interval only clamps the
-  // design's running count to the half interval, which lags the weighted demand by up to half
-  // a tick, and the flag passes a synchronizer, hence the per-rise term. Self-refresh stops
-  // the count, and refresh mode off disables it.
+  // demand is the time since the bank's last REFab or REFpb, or since device reset release or
+  // SRX, each clock period counted twice while temp_hot is high. The debt runs from minus the
+  // pull-in bound to P, so a refresh pulled in early can be followed by P postponed ones, and the
+  // limit is (P + pull-in + 1) x 3,900 ns in all-bank mode. In per-bank mode a bank can be first
+  // in one round of 16 and last in the next, 31 REFpb later, so the limit is
+  // (P + pull-in + 31) x 3,900 / 16 ns. The forced close needs no room of its own, because the
+  // debt bound already holds the claim inside the interval.
+  // The tick rule adds temp_allowance. The flag passes a two-flop synchronizer, so the engine
+  // counts the two periods after a rise at the cool rate, and a fall leaves the count running to
+  // the full interval, so the hot cycles since the last tick (less than (N - 1) >> 1) count
+  // double without a tick for them. Each rise adds two periods and each fall the hot periods
+  // since the window start or the previous fall, at most (N - 1) >> 1.
   function automatic longint gap_limit_ps(int b);
-    longint tick_ps;
     longint allowance_ps;
-    tick_ps = refresh_interval_ps(refresh_mode == REF_PER_BANK, 1'b0);
     if (refresh_mode == REF_PER_BANK)
       allowance_ps = (longint'(postpone) + longint'(pull_in) + 31) * REFI_PS / 16;
     else allowance_ps = (longint'(postpone) + longint'(pull_in) + 1) * REFI_PS;
-    return allowance_ps + (hot_seen[b] ? 2 : 1) * forced_close_max_ps +
-        longint'(hot_rises[b]) * (tick_ps / 2 + HOT_SYNC_PS);
+    return allowance_ps + temp_allowance_ps[b];
   endfunction
 
+  // A rise sampled at this edge or the one before still has synchronizer periods to come.
   function automatic void restart_window(int b);
     demand_ps[b] = 0;
-    hot_seen[b] = (temp_hot === 1'b1);
-    hot_rises[b] = 0;
+    temp_allowance_ps[b] = (cycle - last_rise <= 1) ? 2 * last_dt : 0;
+    hot_run[b] = 0;
     gap_flagged[b] = 1'b0;
   endfunction
 
@@ -326,10 +332,11 @@ module phc_dev_model #(
     if (refresh_checked() && !gap_flagged[b] && demand_ps[b] > gap_limit_ps(b)) begin
       gap_flagged[b] = 1'b1;
       fail("refresh requirement", $sformatf(
-           "bank %0d not refreshed for %0d ps weighted (P %0d, %s mode), limit %0d ps",
+           "bank %0d not refreshed for %0d ps weighted (P %0d, pull-in %0d, %s mode), limit %0d ps",
            b,
            demand_ps[b],
            postpone,
+           pull_in,
            refresh_mode == REF_PER_BANK ? "per-bank" : "all-bank",
            gap_limit_ps(
                b
@@ -348,35 +355,51 @@ module phc_dev_model #(
 
   function automatic void track_refresh(longint dt);
     longint weight;
-    int close_cycles;
-    int longest;
+    int half;
+    int credit;
     bit rise;
+    bit fall;
 
     if (!refresh_checked()) return;
-    longest = tbl.ras;
-    if (tbl.rtp > longest) longest = tbl.rtp;
-    if (tbl.wl + 2 + tbl.wr > longest) longest = tbl.wl + 2 + tbl.wr;
-    close_cycles = tbl.refwait + longest + tbl.rp +
-        ((refresh_mode == REF_PER_BANK) ? tbl.rrefd : tbl.rfc_ab);
-    if (longint'(close_cycles) * dt > forced_close_max_ps)
-      forced_close_max_ps = longint'(close_cycles) * dt;
-
+    half = ((refresh_mode == REF_PER_BANK ? tbl.refi_pb : tbl.refi_ab) - 1) >> 1;
     weight = (temp_hot === 1'b1) ? 2 : 1;
-    rise   = (temp_hot === 1'b1) && !hot_q;
+    rise = (temp_hot === 1'b1) && !hot_q;
+    fall = (temp_hot !== 1'b1) && hot_q;
+    if (rise) last_rise = cycle;
     for (int b = 0; b < NUM_BANKS; b++) begin
       demand_ps[b] += dt * weight;
-      if (weight == 2) hot_seen[b] = 1'b1;
-      if (rise) hot_rises[b]++;
+      if (rise) temp_allowance_ps[b] += 2 * dt;
+      if (fall) begin
+        credit = (hot_run[b] < half) ? hot_run[b] : half;
+        temp_allowance_ps[b] += longint'(credit) * dt;
+        hot_run[b] = 0;
+      end
+      if (weight == 2) hot_run[b]++;
       check_gap(b);
     end
   endfunction
 
-  // configuration load (device reset release and SRX)
+  // The grant is the configuration load, so a table or REF_CTRL write after it waits for the
+  // next handshake. SRE and SRX without a handshake, as the self-test issues them, take the
+  // register image at SRX.
+  function automatic void take_grant();
+    grant_seen = 1'b1;
+    grant_tbl = table_store[point];
+    grant_postpone = postpone_next;
+    grant_pull_in = pull_in_next;
+    grant_mode = refresh_mode_next;
+  endfunction
+
+  // configuration in force from the release or SRX, which restarts the refresh windows and the
+  // mode-register writes
   function automatic void load_configuration();
-    tbl = table_store[point];
-    postpone = postpone_next;
-    pull_in = pull_in_next;
-    refresh_mode = refresh_mode_next;
+    if (!grant_seen) take_grant();
+    tbl = grant_tbl;
+    postpone = grant_postpone;
+    pull_in = grant_pull_in;
+    refresh_mode = grant_mode;
+    grant_seen = 1'b0;
+    exit_mr_next = 0;
     for (int b = 0; b < NUM_BANKS; b++) restart_window(b);
   endfunction
 
@@ -410,7 +433,7 @@ module phc_dev_model #(
     read_beats.delete();
     write_beats.delete();
     for (int i = 0; i < 8; i++) mode_reg[i] = '0;
-    forced_close_max_ps = 0;
+    exit_mr_next = PHC_MR_NUM;
   endfunction
 
   // rules every command obeys after MRS, PDX and SRX
@@ -457,6 +480,9 @@ module phc_dev_model #(
     if (power == SELF_REFRESH)
       fail("power state", $sformatf("%s%s during self-refresh", command, bank_name(b)));
     if (!bank_open[b]) fail("bank state", $sformatf("%s to closed%s", command, bank_name(b)));
+    if (exit_mr_next < PHC_MR_NUM)
+      fail("exit sequence", $sformatf(
+           "%s%s before MR%0d of the mode-register writes", command, bank_name(b), exit_mr_next));
     check_exit_rules(command, b);
 
     if (is_read) begin
@@ -551,6 +577,18 @@ module phc_dev_model #(
       fail("power state", $sformatf("%s during self-refresh", command));
     if (t == PHC_ROW_PDX && power != POWER_DOWN) fail("power state", "PDX outside power-down");
     if (t == PHC_ROW_SRX && power != SELF_REFRESH) fail("power state", "SRX outside self-refresh");
+    if (t == PHC_ROW_SRX && (clk_req === 1'b1 || clk_ack === 1'b1))
+      fail("clock change", "SRX during the clock-change handshake");
+
+    // after the release and after SRX the first commands are MR0 to MR7 in index order
+    if (exit_mr_next < PHC_MR_NUM) begin
+      if (t != PHC_ROW_MRS)
+        fail("exit sequence", $sformatf(
+             "%s before MR%0d of the mode-register writes", command, exit_mr_next));
+      else if (int'(addr[PHC_MR_IDX_LSB+:PHC_MR_IDX_W]) != exit_mr_next)
+        fail("exit sequence", $sformatf(
+             "MRS to MR%0d where MR%0d is due", addr[PHC_MR_IDX_LSB+:PHC_MR_IDX_W], exit_mr_next));
+    end
 
     case (t)
       PHC_ROW_PDX: need("tPD", command, -1, t_pde, tbl.pd, "PDE");
@@ -667,6 +705,8 @@ module phc_dev_model #(
 
       PHC_ROW_MRS: begin
         t_mrs = cycle;
+        if (exit_mr_next < PHC_MR_NUM)
+          exit_mr_next = int'(addr[PHC_MR_IDX_LSB+:PHC_MR_IDX_W]) + 1;
         if (int'(addr[PHC_MR_IDX_LSB+:PHC_MR_IDX_W]) < PHC_MR_NUM)
           mode_reg[addr[PHC_MR_IDX_LSB+:3]] = addr[PHC_MR_VAL_LSB+:PHC_MR_VAL_W];
       end
@@ -683,9 +723,11 @@ module phc_dev_model #(
 
       PHC_ROW_SRE: begin
         for (int c = 0; c < NUM_BANKS; c++) check_gap(c);
-        power   = SELF_REFRESH;
-        t_sre   = cycle;
+        power = SELF_REFRESH;
+        t_sre = cycle;
         sre_tbl = tbl;
+        ack_rise = NEVER;
+        grant_seen = 1'b0;
         // SRE needs every earlier spacing met, so after SRX only tXS binds, counted in the new
         // table's cycles
         for (int c = 0; c < NUM_BANKS; c++) begin
@@ -788,6 +830,7 @@ module phc_dev_model #(
     now = $time;
     dt = now - last_edge_ps;
     last_edge_ps = now;
+    last_dt = dt;
 
     if (dev_reset_n !== 1'b1) begin
       // a device reset comes only with a controller reset, which also resets the registers
@@ -803,6 +846,7 @@ module phc_dev_model #(
         ack_q = (clk_ack === 1'b1);
         ack_rise = NEVER;
         handshake_done = NEVER;
+        grant_seen = 1'b0;
       end
 
       // Only an acknowledge that rises in the reset counts, so a stale one from a cut switch does
@@ -813,7 +857,10 @@ module phc_dev_model #(
           ack_rise = cycle;
           handshake_done = NEVER;
         end
-        if (ack_rise != NEVER && cycle == ack_rise + 1) reset_hold = reset_hold_next;
+        if (ack_rise != NEVER && cycle == ack_rise + 1) begin
+          reset_hold = reset_hold_next;
+          take_grant();
+        end
       end else if (ack_q && ack_rise != NEVER) begin
         handshake_done = cycle + 1;
       end
@@ -825,6 +872,7 @@ module phc_dev_model #(
       if (wdata_valid === 1'b1) fail("device reset", "write beat during device reset");
       last_point = point;
       hot_q = (temp_hot === 1'b1);
+      req_q = (clk_req === 1'b1);
       rdata_valid <= 1'b0;
     end else begin
       if (in_reset) begin
@@ -834,6 +882,18 @@ module phc_dev_model #(
         load_configuration();
         last_point = point;
       end
+
+      // handshake of a frequency switch, requested tCKESR after SRE in cycles of the old table
+      if (clk_req === 1'b1 && !req_q) begin
+        if (power != SELF_REFRESH)
+          fail("clock change", "clock-change request outside self-refresh and device reset");
+        else need("tCKESR", "clock-change request", -1, t_sre, sre_tbl.ckesr, "SRE");
+      end
+      req_q = (clk_req === 1'b1);
+      if (clk_ack === 1'b1 && !ack_q) ack_rise = cycle;
+      if (power == SELF_REFRESH && clk_ack === 1'b1 && ack_rise != NEVER && cycle == ack_rise + 1)
+        take_grant();
+      ack_q = (clk_ack === 1'b1);
 
       // clock changes only while the device cannot see them
       if (point !== last_point) begin

@@ -126,6 +126,7 @@ module phc_tb_top;
   ) u_dev0 (
       .clk(clk),
       .dev_reset_n(dev_reset_n),
+      .clk_req(clk_req),
       .clk_ack(clk_ack),
       .row_valid(row_valid[0]),
       .row_type(row_type[3:0]),
@@ -151,6 +152,7 @@ module phc_tb_top;
   ) u_dev1 (
       .clk(clk),
       .dev_reset_n(dev_reset_n),
+      .clk_req(clk_req),
       .clk_ack(clk_ack),
       .row_valid(row_valid[1]),
       .row_type(row_type[7:4]),

@@ -44,6 +44,7 @@ module phc_dev_selftest;
   ) u_dev (
       .clk(clk),
       .dev_reset_n(dev_reset_n),
+      .clk_req(clk_req),
       .clk_ack(clk_ack),
       .row_valid(row_valid),
       .row_type(row_type),
@@ -110,6 +111,7 @@ module phc_dev_selftest;
   // reset table of point 1, loaded at SRX after the switch
   localparam int POINT1_TXS = int'(PHC_TBL_RST_P1[16*PHC_TF_XS+:16]);
   localparam int POINT1_TRCDRD = int'(PHC_TBL_RST_P1[16*PHC_TF_RCDRD+:16]);
+  localparam int POINT1_TMRD = int'(PHC_TBL_RST_P1[16*PHC_TF_MRD+:16]);
 
   typedef struct {
     logic [255:0] data;
@@ -121,6 +123,7 @@ module phc_dev_selftest;
   int test_mode = REF_OFF;
   int test_reset_hold = 4;
   int edge_count = 0;
+  int release_edge = 0;
   int base = 0;
   int write_shift = 0;
   int unsigned mark = 0;
@@ -200,8 +203,17 @@ module phc_dev_selftest;
     dev_reset_n = 1'b1;
   endtask
 
-  // the model returns the register image to reset values, so program it again
-  task automatic device_reset(phc_timing_t timing = TEST_TABLE);
+  // MR0 to MR7 from offset start, spacing apart
+  task automatic mode_registers(int start, int spacing);
+    for (int i = 0; i < PHC_MR_NUM; i++) begin
+      at(start + i * spacing);
+      row(PHC_ROW_MRS, 0, (i << PHC_MR_IDX_LSB) | i);
+    end
+  endtask
+
+  // The model returns the register image to reset values, so program it again. Offsets count
+  // from tMRD after MR7 unless the mode-register writes are left to the case.
+  task automatic device_reset(phc_timing_t timing = TEST_TABLE, bit write_modes = 1'b1);
     @(negedge clk);
     dev_reset_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -211,10 +223,20 @@ module phc_dev_selftest;
     read_seen.delete();
     write_shift = 0;
     reset_release(test_reset_hold, test_reset_hold);
+    release_edge = edge_count + 1;
     repeat (2) @(negedge clk);
     base = edge_count + 2;
+    if (write_modes) begin
+      mode_registers(0, timing.mrd);
+      base += PHC_MR_NUM * timing.mrd;
+    end
     mark = error_count;
   endtask
+
+  // offset of the edge that ends the given number of periods after the device reset release
+  function automatic int after_release(int periods);
+    return release_edge + periods - 1 - base;
+  endfunction
 
   // every new error must carry the expected rule or the allowed companion
   task automatic expect_rule(string name, string rule, string companion = "");
@@ -602,14 +624,14 @@ module phc_dev_selftest;
         row(PHC_ROW_SRX);
       end
       37: begin
-        name = "SRX-ACT";
+        name = "SRX-MRS";
         rule = "tXS";
         at(0);
         row(PHC_ROW_SRE);
         at(8);
         row(PHC_ROW_SRX);
         at(53 + d);
-        row(PHC_ROW_ACT, 0);
+        row(PHC_ROW_MRS, 0, 'h000);
       end
       38: begin
         name = "RD-SRE";
@@ -666,6 +688,20 @@ module phc_dev_selftest;
         col(PHC_COL_WRA, 0);
         at(52 + d);
         row(PHC_ROW_ACT, 0);
+      end
+      // the handshake of a switch starts tCKESR after SRE
+      44: begin
+        name = "SRE-clock request";
+        rule = "tCKESR";
+        at(0);
+        row(PHC_ROW_SRE);
+        at(8 + d);
+        clk_point = 2'd0;
+        clk_req   = 1'b1;
+        wait (clk_ack === 1'b1);
+        @(negedge clk);
+        clk_req = 1'b0;
+        wait (clk_ack === 1'b0);
       end
       default: begin
         name = "write data at WL";
@@ -904,16 +940,17 @@ module phc_dev_selftest;
   endtask
 
   // refresh requirement, P = 1 and pull-in 2
-  // The debt runs from -2 to 1, so a bank waits at most 1 + 2 + 31 per-bank intervals (8,287.5 ns),
-  // being first in one round of 16 and last in the next, or 1 + 2 + 1 all-bank intervals (15,600 ns).
-  // The model adds its forced close, 48 cycles per-bank and 78 all-bank.
-  // Every bank but the chosen one is refreshed in turn each spacing cycles, and the chosen
-  // bank at the listed offsets, which sit at least tRREFD away from the others' slots.
-  task automatic refresh_run(int length, int spacing, int chosen, int times[$]);
+  // The debt runs from -2 to 1, so a bank waits at most 1 + 2 + 31 per-bank intervals (8,287.5 ns,
+  // 2,762.5 periods), being first in one round of 16 and last in the next, or 1 + 2 + 1 all-bank
+  // intervals (15,600 ns, 5,200 periods). Hot periods count twice, a rise adds two periods and a
+  // fall up to (82 - 1) >> 1 = 40 periods of the hot time before it.
+  // Every bank but the chosen one is refreshed in turn each spacing cycles from offset first, and
+  // the chosen bank at the listed offsets, which sit at least tRREFD away from the others' slots.
+  task automatic refresh_run(int length, int spacing, int chosen, int times[$], int first = 0);
     int next_bank;
     next_bank = 0;
     for (int t = 1; t <= length; t++) begin
-      if (t % spacing == 0) begin
+      if (t % spacing == 0 && t >= first) begin
         if (next_bank == chosen) next_bank = (next_bank + 1) % 16;
         at(t);
         row(PHC_ROW_REFPB, next_bank);
@@ -938,12 +975,12 @@ module phc_dev_selftest;
     expect_rule("bank 5 never refreshed", "refresh requirement");
 
     device_reset();
-    refresh_run(2860, 80, 5, {40, 2840});
-    expect_rule("bank 5 refreshed after 8,400 ns", "");
+    refresh_run(2800, 80, 5, {20, 2782});
+    expect_rule("bank 5 refreshed after 8,286 ns", "");
 
     device_reset();
-    refresh_run(2920, 80, 5, {40, 2900});
-    expect_rule("bank 5 refreshed after 8,580 ns", "refresh requirement");
+    refresh_run(2800, 80, 5, {20, 2783});
+    expect_rule("bank 5 refreshed after 8,289 ns", "refresh requirement");
 
     device_reset();
     temp_hot = 1'b1;
@@ -951,35 +988,59 @@ module phc_dev_selftest;
     expect_rule("hot, per-bank refresh every 1,920 ns", "");
 
     device_reset();
-    refresh_run(1480, 80, 5, {40, 1460});
-    expect_rule("hot, bank 5 refreshed after 4,260 ns", "");
+    refresh_run(1440, 80, 5, {20, 1401});
+    expect_rule("hot, bank 5 refreshed after 4,143 ns", "");
 
     device_reset();
-    refresh_run(1500, 80, 5, {40, 1490});
-    expect_rule("hot, bank 5 refreshed after 4,350 ns", "refresh requirement");
+    refresh_run(1440, 80, 5, {20, 1402});
+    expect_rule("hot, bank 5 refreshed after 4,146 ns", "refresh requirement");
 
-    // a rise after 4,380 ns cool leaves 1,953.75 ns plus half the allowances
+    // A fall at 700 after 679 hot periods leaves 40 periods of allowance, so the limit is
+    // 8,407.5 ns weighted, 4,074 ns of it hot.
+    device_reset();
+    fork
+      refresh_run(2160, 80, 5, {20, 2143});
+      begin
+        at(700);
+        temp_hot = 1'b0;
+      end
+    join
+    expect_rule("fall mid-window, at the weighted limit", "");
+
+    device_reset();
+    temp_hot = 1'b1;
+    fork
+      refresh_run(2160, 80, 5, {20, 2144});
+      begin
+        at(700);
+        temp_hot = 1'b0;
+      end
+    join
+    expect_rule("fall mid-window, one period past the weighted limit", "refresh requirement");
+
+    // a rise at 1500 after 1,469 cool periods leaves 8,293.5 ns weighted with the two
+    // synchronizer periods
     device_reset();
     temp_hot = 1'b0;
     fork
-      refresh_run(2230, 80, 5, {40, 2210});
+      refresh_run(2160, 80, 5, {30, 2146});
       begin
         at(1500);
         temp_hot = 1'b1;
       end
     join
-    expect_rule("rise mid-window, inside the weighted limit", "");
+    expect_rule("rise mid-window, at the weighted limit", "");
 
     device_reset();
     temp_hot = 1'b0;
     fork
-      refresh_run(2270, 80, 5, {40, 2250});
+      refresh_run(2160, 80, 5, {30, 2147});
       begin
         at(1500);
         temp_hot = 1'b1;
       end
     join
-    expect_rule("rise mid-window, past the weighted limit", "refresh requirement");
+    expect_rule("rise mid-window, one period past the weighted limit", "refresh requirement");
     temp_hot  = 1'b0;
 
     // all-bank
@@ -987,16 +1048,16 @@ module phc_dev_selftest;
     device_reset();
     at(0);
     row(PHC_ROW_REFAB);
-    at(5270);
+    at(5200);
     row(PHC_ROW_REFAB);
-    expect_rule("REFab after 15,810 ns", "");
+    expect_rule("REFab after 15,600 ns", "");
 
     device_reset();
     at(0);
     row(PHC_ROW_REFAB);
-    at(5290);
+    at(5201);
     row(PHC_ROW_REFAB);
-    expect_rule("REFab after 15,870 ns", "refresh requirement");
+    expect_rule("REFab after 15,603 ns", "refresh requirement");
 
     // self-refresh stops the count and SRX restarts it
     device_reset();
@@ -1006,12 +1067,13 @@ module phc_dev_selftest;
     row(PHC_ROW_SRE);
     at(4000);
     row(PHC_ROW_SRX);
+    mode_registers(4000 + TEST_TABLE.xs, TEST_TABLE.mrd);
     at(6000);
     row(PHC_ROW_REFAB);
     expect_rule("self-refresh inside the window", "");
 
     // The window restarts at SRX, so the time before SRE is not carried over. 4,000 cycles before
-    // SRE and 5,260 after SRX would break the limit if the count only paused.
+    // SRE and 5,200 after SRX would break the limit if the count only paused.
     device_reset();
     at(0);
     row(PHC_ROW_REFAB);
@@ -1019,7 +1081,8 @@ module phc_dev_selftest;
     row(PHC_ROW_SRE);
     at(6000);
     row(PHC_ROW_SRX);
-    at(11260);
+    mode_registers(6000 + TEST_TABLE.xs, TEST_TABLE.mrd);
+    at(11200);
     row(PHC_ROW_REFAB);
     expect_rule("window restarted at SRX", "");
 
@@ -1030,23 +1093,24 @@ module phc_dev_selftest;
     row(PHC_ROW_SRE);
     at(6000);
     row(PHC_ROW_SRX);
-    at(11300);
+    mode_registers(6000 + TEST_TABLE.xs, TEST_TABLE.mrd);
+    at(11201);
     row(PHC_ROW_REFAB);
-    expect_rule("REFab 5,300 cycles after SRX", "refresh requirement");
+    expect_rule("REFab 5,201 cycles after SRX", "refresh requirement");
 
-    // the first window runs from the device reset release
+    // the first window runs from the device reset release, whose own period counts
     device_reset();
-    at(5260);
+    at(after_release(5200));
     row(PHC_ROW_REFAB);
-    expect_rule("first REFab 5,260 cycles after reset release", "");
+    expect_rule("first REFab 5,200 periods after reset release", "");
 
     device_reset();
-    at(5300);
+    at(after_release(5201));
     row(PHC_ROW_REFAB);
-    expect_rule("first REFab 5,300 cycles after reset release", "refresh requirement");
+    expect_rule("first REFab 5,201 periods after reset release", "refresh requirement");
 
     // Per-bank, hot from before SRE, so no rise falls in the window that starts at SRX. The
-    // weighted limit is 1,429 cycles after SRX.
+    // weighted limit is 1,381.25 hot periods after SRX.
     test_mode = REF_PER_BANK;
     device_reset();
     temp_hot = 1'b1;
@@ -1055,8 +1119,9 @@ module phc_dev_selftest;
     at(100);
     row(PHC_ROW_SRX);
     base += 100;
-    refresh_run(1420, 80, 5, {1400});
-    expect_rule("hot, bank 5 first refreshed 1,400 cycles after SRX", "");
+    mode_registers(TEST_TABLE.xs, TEST_TABLE.mrd);
+    refresh_run(1400, 80, 5, {1381}, 160);
+    expect_rule("hot, bank 5 first refreshed 1,381 cycles after SRX", "");
 
     device_reset();
     at(0);
@@ -1064,14 +1129,129 @@ module phc_dev_selftest;
     at(100);
     row(PHC_ROW_SRX);
     base += 100;
-    refresh_run(1480, 80, 5, {1460});
-    expect_rule("hot, bank 5 first refreshed 1,460 cycles after SRX", "refresh requirement");
+    mode_registers(TEST_TABLE.xs, TEST_TABLE.mrd);
+    refresh_run(1400, 80, 5, {1382}, 160);
+    expect_rule("hot, bank 5 first refreshed 1,382 cycles after SRX", "refresh requirement");
     temp_hot = 1'b0;
 
     test_postpone = 8;
     test_pull_in = int'(PHC_CFG_RST_REF_PULL);
     test_mode = REF_OFF;
     device_reset();
+  endtask
+
+  // mode-register writes after the release and after SRX
+  task automatic exit_cases();
+    device_reset(TEST_TABLE, 1'b0);
+    at(0);
+    row(PHC_ROW_ACT, 0);
+    expect_rule("ACT before MR0 after the release", "exit sequence");
+
+    device_reset(TEST_TABLE, 1'b0);
+    at(0);
+    row(PHC_ROW_MRS, 0, 'h000);
+    at(11);
+    row(PHC_ROW_MRS, 0, 'h200);
+    expect_rule("MR2 after MR0", "exit sequence");
+
+    device_reset(TEST_TABLE, 1'b0);
+    for (int i = 0; i < 7; i++) begin
+      at(11 * i);
+      row(PHC_ROW_MRS, 0, i << PHC_MR_IDX_LSB);
+    end
+    at(77);
+    col(PHC_COL_RD, 0);
+    expect_rule("RD before MR7", "exit sequence", "bank state");
+
+    device_reset(TEST_TABLE, 1'b0);
+    for (int i = 0; i < 4; i++) begin
+      at(11 * i);
+      row(PHC_ROW_MRS, 0, i << PHC_MR_IDX_LSB);
+    end
+    at(44);
+    row(PHC_ROW_REFAB);
+    expect_rule("REFab between MR3 and MR4", "exit sequence");
+
+    device_reset(TEST_TABLE, 1'b0);
+    mode_registers(0, 11);
+    at(88);
+    row(PHC_ROW_ACT, 0);
+    expect_rule("ACT tMRD after MR7", "");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_SRE);
+    at(8);
+    row(PHC_ROW_SRX);
+    at(53);
+    row(PHC_ROW_ACT, 0);
+    expect_rule("ACT at tXS after SRX", "exit sequence");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_SRE);
+    at(8);
+    row(PHC_ROW_SRX);
+    mode_registers(53, 11);
+    at(53 + 88);
+    row(PHC_ROW_REFAB);
+    expect_rule("REFab tMRD after MR7 after SRX", "");
+  endtask
+
+  // the request and SRX against the power state, and the table taken at the grant
+  task automatic handshake_cases();
+    device_reset();
+    at(0);
+    clk_point = 2'd0;
+    clk_req   = 1'b1;
+    wait (clk_ack === 1'b1);
+    @(negedge clk);
+    clk_req = 1'b0;
+    wait (clk_ack === 1'b0);
+    expect_rule("clock-change request with the device active", "clock change");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_SRE);
+    at(10);
+    clk_req = 1'b1;
+    wait (clk_ack === 1'b1);
+    @(negedge clk);
+    #1 row(PHC_ROW_SRX);
+    @(negedge clk);
+    clk_req = 1'b0;
+    wait (clk_ack === 1'b0);
+    expect_rule("SRX with the acknowledge high", "clock change");
+
+    // a table written after the grant waits for the next load, one written before it is taken
+    for (int pass = 0; pass < 2; pass++) begin
+      bit late;
+      late = (pass == 0);
+      device_reset();
+      at(0);
+      row(PHC_ROW_SRE);
+      at(10);
+      if (!late) table_store_set(0, LONG_RTP_TABLE);
+      clk_req = 1'b1;
+      wait (clk_ack === 1'b1);
+      repeat (3) @(negedge clk);
+      if (late) table_store_set(0, LONG_RTP_TABLE);
+      clk_req = 1'b0;
+      wait (clk_ack === 1'b0);
+      repeat (2) @(negedge clk);
+      base = edge_count + 2;
+      at(0);
+      row(PHC_ROW_SRX);
+      mode_registers(45, 11);
+      at(133);
+      row(PHC_ROW_ACT, 0);
+      at(140);
+      col(PHC_COL_RD, 0);
+      at(150);
+      row(PHC_ROW_PRE, 0);
+      expect_rule(late ? "table written after the grant" : "table written before the grant",
+                  late ? "" : "tRTP");
+    end
   endtask
 
   // clock generator handshake and the table loaded at SRX
@@ -1087,7 +1267,7 @@ module phc_dev_selftest;
       failures++;
       $display("SELFTEST FAIL point 0 period %0t", period);
     end
-    @(negedge clk);
+    repeat (TEST_TABLE.mrd) @(negedge clk);
     base = edge_count + 2;
 
     // switch to point 1 inside self-refresh
@@ -1114,11 +1294,12 @@ module phc_dev_selftest;
     base = edge_count + 2;
     at(0);
     row(PHC_ROW_SRX);
-    at(POINT1_TXS);
+    mode_registers(POINT1_TXS, POINT1_TMRD);
+    at(POINT1_TXS + PHC_MR_NUM * POINT1_TMRD);
     row(PHC_ROW_ACT, 0);
-    at(POINT1_TXS + POINT1_TRCDRD);
+    at(POINT1_TXS + PHC_MR_NUM * POINT1_TMRD + POINT1_TRCDRD);
     col(PHC_COL_RD, 0);
-    expect_rule("point 1 table loaded at SRX", "");
+    expect_rule("point 1 table loaded at the grant", "");
 
     at(0);
     row(PHC_ROW_ACT, 4);
@@ -1200,13 +1381,15 @@ module phc_dev_selftest;
   initial begin
     error_print_limit = 1000;
 
-    for (int index = 0; index <= 43; index++) begin
+    for (int index = 0; index <= 44; index++) begin
       spacing_case(index, 0);
       spacing_case(index, -1);
     end
     state_cases();
     data_case();
     refresh_cases();
+    exit_cases();
+    handshake_cases();
     clock_cases();
     reset_hold_cases();
     u_dev.check_final();

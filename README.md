@@ -82,7 +82,7 @@ Peak is one 512-bit R beat per cycle.
 | per-bank refresh cost on random reads, against refresh off | at most 3% | -0.0% (99.3% of peak with per-bank refresh and with refresh off) | `make test` (perf_refresh_cost) |
 | p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 65 cycles | `make test` (perf_latency) |
 | the same with all-bank refresh | reported only | 106 cycles | `make test` (perf_latency) |
-| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 163 of 163 runs pass, none is a listed known issue; 183 reset-value checks, 187 unit-testbench checks and 147 self-test checks pass | `make test` |
+| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 163 of 163 runs pass, none is a listed known issue; 183 reset-value checks, 187 unit-testbench checks and 162 self-test checks pass | `make test` |
 | refresh engine proofs: debt bound, forced-close progress, claim implies a permitted REF, no claim during the exit phase after reset release and SRX, per mode | proved | all pass, k-induction at depth 8 | `make formal` |
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
@@ -134,8 +134,8 @@ while layout is incomplete.
 - The design has 23,300 flops (`make flops`) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
 - The wait bound past the age cap (Interface specification, Wait bound) is asserted in every test but not proved (Verification plan, Known weaknesses).
 - The power-down decision's path through three units is budgeted only as port delays in the unit-by-unit layout, and it meets timing in `make synth` (Synthesis and layout, Layout).
-- The device model checks the device reset hold against the earliest release the specification allows, and the design releases 3 cycles later, so a hold up to 3 cycles short would pass (Verification plan, Known weaknesses).
-- The device model's forced-close and temperature margins are its own allowances on top of the limit of the interface specification (Debt).
+- The device reset hold is checked only against its earliest release, because the interface specification gives no latest one. The design releases 3 cycles after the earliest, so a change that shortened its hold by up to 3 cycles would pass (Verification plan, Initialization hold).
+- The device model checks the refresh requirement in nanoseconds, with no allowance beyond the debt range and the tick rule's temperature lag, but not the debt in cycles, which only the refresh checker and the proofs check (Verification plan, Device model).
 - The planted-fault table holds 14 faults in control logic and 16 in data logic against half in each, because rows leave it only when their line is gone (Verification plan, Planted faults).
 - `soak_tight_units` at seed 20003, seen in a seed sweep outside the lists, stops in the testbench when `randomize()` finds no burst for its address windows. This testbench fault is not fixed, and no design check had failed.
 - How often a refresh tick falls in the cycles of a switch drain decision is not counted, and the uncounted tick of the stopped cycle is checked only by one assertion (Verification plan, Known weaknesses).
