@@ -1245,6 +1245,7 @@ module phc_tb_top;
   `include "phc_tests_retention.svh"
   `include "phc_tests_drain.svh"
   `include "phc_tests_rready.svh"
+  `include "phc_tests_probe.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -1314,6 +1315,7 @@ module phc_tb_top;
         if (!found) retention_tests(test_name, found);
         if (!found) drain_tests(test_name, found);
         if (!found) rready_tests(test_name, found);
+        if (!found) probe_tests(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase
