@@ -187,8 +187,9 @@
         trials++;
         if (refresh_bank == target && refresh_at > hit.hs_time && refresh_at < hit.first_r_time)
           late++;
-        $display("probe_ref_idle_queued: offset %0d, read AR at %0d, REFpb of bank %0d at %0d",
-                 offset, hit.hs_time, refresh_bank, refresh_at);
+        $display("probe_ref_idle_queued: offset %0d, REFpb of banks %0d and %0d at %0d and %0d, read AR at %0d, REFpb of bank %0d at %0d",
+                 offset, first_bank, next_bank, first_at, next_at, hit.hs_time, refresh_bank,
+                 refresh_at);
         check(!near.bad && !hit.bad, "probe_ref_idle_queued: bad data or response");
         wait_idle();
       end
@@ -202,12 +203,79 @@
           probe_queued_refs));
   endtask
 
+  // one unit written by a chain longer than the write queue
+
+  int probe_wq_peak[2];
+
+  always @(posedge clk) begin
+    if (int'(u_dut.g_pc[0].u_sch.phc_sch_wq_count_q) > probe_wq_peak[0])
+      probe_wq_peak[0] = int'(u_dut.g_pc[0].u_sch.phc_sch_wq_count_q);
+    if (int'(u_dut.g_pc[1].u_sch.phc_sch_wq_count_q) > probe_wq_peak[1])
+      probe_wq_peak[1] = int'(u_dut.g_pc[1].u_sch.phc_sch_wq_count_q);
+  end
+
+  // Four FIXED bursts of 16 full-width beats with random strobes go to one unit, so 64 writes to
+  // it are queued as one chain of links. A long tRCDWR holds the first write after its ACT, so the
+  // write queue fills with that chain alone, and then every freed buffer slot is taken by a write
+  // that links to a younger one. Reads of the unit are sent while the chain drains and after every
+  // B. The scoreboard checks that the bytes of the later write remain (Interface specification,
+  // Ordering).
+  task automatic probe_fixed_chain();
+    int pc = $urandom_range(1);
+    bit [31:0] unit = mode0_addr(pc, $urandom_range(3), $urandom_range(3), $urandom_range(32767),
+                                 $urandom_range(15));
+    phc_axi_burst writes[4];
+    phc_axi_burst early;
+    phc_axi_burst final_read;
+    int wr_count = 0;
+    phc_dev_pkg::phc_timing_t t = sched_table();
+
+    t.rcd_wr = PROBE_SLOW_RCD;
+    program_table(int'(point), t);
+    switch_point(int'(point));
+    backpressure(0, 100);
+    wait_idle();
+    probe_wq_peak = '{0, 0};
+    sched_log.delete();
+    sched_log_on = 1'b1;
+    foreach (writes[k]) begin
+      writes[k] = new;
+      writes[k].init(1'b1, 8'(k + 1), unit, 16, 3'd6, BURST_FIXED);
+      foreach (writes[k].strb[i]) writes[k].strb[i] = {$urandom, $urandom};
+      master.queue_write(writes[k]);
+    end
+    repeat (PROBE_SLOW_RCD + 60) @(posedge clk);
+    early = unit_burst(1'b0, 8'd9, unit);
+    master.queue_read(early);
+    wait_idle();
+    final_read = unit_burst(1'b0, 8'd9, unit);
+    master.queue_read(final_read);
+    wait_idle();
+    sched_log_on = 1'b0;
+
+    foreach (sched_log[i]) begin
+      int kind = sched_log[i].kind - SCHED_COL;
+      if (sched_log[i].pc == pc && (kind == int'(PHC_COL_WR) || kind == int'(PHC_COL_WRA)))
+        wr_count++;
+    end
+    foreach (writes[k]) check(writes[k].done && !writes[k].bad, $sformatf(
+                              "probe_fixed_chain: %s", writes[k].describe()));
+    check(early.done && !early.bad && final_read.done && !final_read.bad,
+          "probe_fixed_chain: bad data on a read of the unit");
+    $display("probe_fixed_chain: pc %0d, %0d WR or WRA, write queue peak %0d, early read AR at %0d",
+             pc, wr_count, probe_wq_peak[pc], early.hs_time);
+    check(wr_count == 64, $sformatf("probe_fixed_chain: %0d write commands for 64 writes", wr_count));
+    check(probe_wq_peak[pc] == PHC_WQ_DEPTH, $sformatf(
+          "probe_fixed_chain: write queue peak %0d, the chain did not fill it", probe_wq_peak[pc]));
+  endtask
+
   task automatic probe_tests(string name, output bit found);
     found = 1'b1;
     case (name)
       "probe_promo_older_hit_rd": probe_promo_older_hit(1'b0);
       "probe_promo_older_hit_wr": probe_promo_older_hit(1'b1);
       "probe_ref_idle_queued": probe_ref_idle_queued();
+      "probe_fixed_chain": probe_fixed_chain();
       default: found = 1'b0;
     endcase
   endtask
