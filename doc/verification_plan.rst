@@ -34,6 +34,12 @@ afresh, because no constraint names them, so ``randomize()`` draws them outside 
 test that changes its weights, windows or IDs starts a new pool. The performance tests keep their own direct
 generators.
 
+Verilator fixes every ``dist`` value before it solves, so the values it fixes can leave no legal burst, for
+example a full-size INCR of 17 beats or more in a mix whose windows all lie in the last 1 KB of their pages.
+Such a draw is solved again, the closing line of the test counts it as redrawn, and the test stops after 32
+failed attempts at one burst. Verilator prints an UNSATCONSTR warning for every failed attempt.
+``soak_tight_units`` seed 30041 in ``dv/tests_sweep.list`` draws such windows.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20

@@ -656,10 +656,12 @@ package phc_tb_pkg;
   localparam bit [1:0] LENGTH_LONG = 2'd2;
   localparam int WINDOW_LIMIT = 8;
   localparam int HOT_ROWS = 4;
+  localparam int DRAW_ATTEMPTS = 32;
 
   // bursts drawn and solved by every mix of the test
   longint bursts_made;
   longint bursts_solved;
+  longint bursts_redrawn;
 
   // traffic mix of a test: dist weights, address windows and hot rows
   class phc_traffic;
@@ -746,6 +748,7 @@ package phc_tb_pkg;
     function phc_random_burst draw();
       phc_random_burst burst = new(this);
       int key = mix_key();
+      int attempts = 0;
       if (key != pool_key) begin
         pool.delete();
         pool_key = key;
@@ -756,7 +759,16 @@ package phc_tb_pkg;
         burst.replay(pool[$urandom_range(pool.size() - 1)]);
         return burst;
       end
-      if (burst.randomize() == 0) $fatal(1, "traffic: randomize() found no burst");
+
+      // Every dist value is fixed before the solver runs, so a pick with no legal burst in any
+      // window is drawn again. A full-size INCR of 17 beats or more fits no window in the last
+      // 1 KB of its page, for example.
+      while (burst.randomize() == 0) begin
+        attempts++;
+        if (attempts == DRAW_ATTEMPTS)
+          $fatal(1, "traffic: randomize() found no burst in %0d attempts", DRAW_ATTEMPTS);
+        bursts_redrawn++;
+      end
       solved++;
       bursts_solved++;
       if (pool_size != 0) pool.push_back(burst);

@@ -1224,9 +1224,9 @@ module phc_tb_top;
     passed = sb.passed + checks_passed;
     failed = sb.failed + checks_failed + int'(phc_dev_pkg::error_count);
     $display(
-        "test %s seed %0d: %0d cycles, %0d R beats, %0d B, %0d random bursts (%0d solved), dev errors %0d",
+        "test %s seed %0d: %0d cycles, %0d R beats, %0d B, %0d random bursts (%0d solved, %0d redrawn), dev errors %0d",
         test_name, seed, cycle_count, sb.stats.r_beats, sb.stats.b_count, bursts_made, bursts_solved,
-        phc_dev_pkg::error_count);
+        bursts_redrawn, phc_dev_pkg::error_count);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "test %s failed", test_name);
     $finish;

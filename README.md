@@ -137,7 +137,6 @@ while layout is incomplete.
 - The device model checks the device reset hold against the earliest release the specification allows, and the design releases 3 cycles later, so a hold up to 3 cycles short would pass (Verification plan, Known weaknesses).
 - The device model's forced-close and temperature margins are its own allowances on top of the limit of the interface specification (Debt).
 - The planted-fault table holds 14 faults in control logic and 16 in data logic against half in each, because rows leave it only when their line is gone (Verification plan, Planted faults).
-- `soak_tight_units` at seed 20003, seen in a seed sweep outside the lists, stops in the testbench when `randomize()` finds no burst for its address windows. This testbench fault is not fixed, and no design check had failed.
 - How often a refresh tick falls in the cycles of a switch drain decision is not counted, and the uncounted tick of the stopped cycle is checked only by one assertion (Verification plan, Known weaknesses).
 - `pd_point2_reset` keeps the reset configuration, in which no claim can be raised during power-down, so the power-down term of the debt bound never acts in it.
 - The refresh proofs hold at small sizes only, leave out the power unit's hold and the stopped cycle of a switch drain, and assume the exit-phase sequence (Verification plan, Known weaknesses).
