@@ -11,6 +11,13 @@
   int dr_frozen_handshakes;
 
   task automatic dr_monitor();
+    // A reset cuts any switch, and its initialization writes MR0 to MR7 again. The first edge shows
+    // the design's random initial state, so it is not taken as a command either.
+    if (!errors_counted || dev_reset_n !== 1'b1) begin
+      dr_frozen = 1'b0;
+      dr_mrs_after_srx = 0;
+      return;
+    end
     if (row_valid[0] && row_type[3:0] == PHC_ROW_SRE) begin
       dr_sre_at = cycle_count;
       dr_sre_count++;
