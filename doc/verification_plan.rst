@@ -332,6 +332,10 @@ PHY commands and timing
    * - Bank state rules, only PDX in power-down, only SRX in self-refresh
      - every test (device model)
      - ``cg_phy_row`` (PDE, PDX, SRE, SRX)
+   * - Fields a row command does not use are zero, and MRS, PDE, PDX, SRE and SRX go out on both
+       pseudo-channels in one cycle with the same address
+     - every test (device model and testbench top), device-model self-test
+     -
 
 Refresh
 ~~~~~~~

@@ -545,6 +545,20 @@ module phc_dev_model #(
       return;
     end
 
+    // fields a command does not use
+    case (t)
+      PHC_ROW_ACT: ;
+      PHC_ROW_PRE, PHC_ROW_REFPB:
+      if (addr != '0)
+        fail("unused field", $sformatf("%s%s with row address %h", command, bank_name(b), addr));
+      PHC_ROW_MRS:
+      if (b != 0 || (addr >> (PHC_MR_IDX_LSB + PHC_MR_IDX_W)) != '0)
+        fail("unused field", $sformatf("MRS with bank %0d and row address %h", b, addr));
+      default:
+      if (b != 0 || addr != '0)
+        fail("unused field", $sformatf("%s with bank %0d and row address %h", command, b, addr));
+    endcase
+
     if (power == POWER_DOWN && t != PHC_ROW_PDX)
       fail("power state", $sformatf("%s during power-down", command));
     if (power == SELF_REFRESH && t != PHC_ROW_SRX)

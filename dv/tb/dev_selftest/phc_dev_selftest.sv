@@ -790,6 +790,39 @@ module phc_dev_selftest;
     row(4'd12);
     expect_rule("row type 12", "row type");
 
+    // unused fields
+    device_reset();
+    at(0);
+    row(PHC_ROW_ACT, 3, 7);
+    at(20);
+    row(PHC_ROW_PRE, 3, 7);
+    expect_rule("PRE with a row address", "unused field");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_PREA, 5);
+    expect_rule("PREA with a bank", "unused field");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_REFPB, 4, 'h10);
+    expect_rule("REFpb with a row address", "unused field");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_MRS, 1, 'h312);
+    expect_rule("MRS with a bank", "unused field");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_MRS, 0, 'h1312);
+    expect_rule("MRS with a high address bit", "unused field");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_PDE, 0, 'h4);
+    expect_rule("PDE with an address", "unused field");
+
     device_reset();
     at(0);
     row(PHC_ROW_ACT, 0);
