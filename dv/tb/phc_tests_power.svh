@@ -69,6 +69,94 @@
 
   always @(posedge clk) pw_monitor();
 
+  // claims raised in power-down
+  bit pw_claim_on;
+  longint pw_claim_cycle;
+  phc_dev_pkg::phc_timing_t pw_claim_table;
+  phc_dev_pkg::phc_timing_t pw_claim_next;
+  int pw_claim_bound;
+  int pw_claim_bound_next;
+  bit pw_claim_pd;
+  longint pw_claim_pde_at;
+  longint pw_claim_pdx_at;
+  longint pw_claim_first = -1;
+  longint pw_claim_at[2];
+  bit pw_claim_open[2];
+  bit pw_claim_q[2];
+  int pw_claim_raised[2];
+  int pw_claim_early;
+  int pw_claim_pde_count;
+  int pw_claim_wait_max;
+
+  task automatic pw_claim_monitor();
+    bit claim[2];
+    if (!pw_claim_on || !rst_n) return;
+    pw_claim_cycle++;
+    claim[0] = |u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_ref_claim;
+    claim[1] = |u_dut.g_pc[1].u_ref.u_phc_ref_chk.phc_ref_claim;
+
+    // the table of the load is in force from SRX
+    if (row_valid[0] && row_type[3:0] == PHC_ROW_SRX) begin
+      pw_claim_table = pw_claim_next;
+      pw_claim_bound = pw_claim_bound_next;
+    end
+
+    if (row_valid[0] && row_type[3:0] == PHC_ROW_PDE) begin
+      pw_claim_pd = 1'b1;
+      pw_claim_pde_at = pw_claim_cycle;
+      pw_claim_first = -1;
+      pw_claim_pde_count++;
+    end
+
+    for (int pc = 0; pc < 2; pc++) begin
+      if (claim[pc] && !pw_claim_q[pc] && pw_claim_pd) begin
+        pw_claim_raised[pc]++;
+        pw_claim_open[pc] = 1'b1;
+        pw_claim_at[pc] = pw_claim_cycle;
+        if (pw_claim_first < 0) pw_claim_first = pw_claim_cycle;
+      end
+      pw_claim_q[pc] = claim[pc];
+    end
+
+    // a claim ends power-down, and PDX waits for nothing but tPD from PDE
+    if (row_valid[0] && row_type[3:0] == PHC_ROW_PDX && pw_claim_pd) begin
+      pw_claim_pd = 1'b0;
+      pw_claim_pdx_at = pw_claim_cycle;
+      check(pw_claim_cycle - pw_claim_pde_at >= longint'(pw_claim_table.pd), $sformatf(
+            "PDX %0d cycles after PDE, tPD %0d", pw_claim_cycle - pw_claim_pde_at, pw_claim_table.pd));
+      if (pw_claim_first >= 0) begin
+        check(pw_claim_cycle - pw_claim_first <= longint'(pw_claim_table.pd), $sformatf(
+              "PDX %0d cycles after a claim raised %0d cycles after PDE, tPD %0d",
+              pw_claim_cycle - pw_claim_first,
+              pw_claim_first - pw_claim_pde_at,
+              pw_claim_table.pd
+              ));
+        if (pw_claim_first - pw_claim_pde_at < longint'(pw_claim_table.pd)) pw_claim_early++;
+      end
+    end
+
+    // the REF that ends the claim, tXP after PDX and within the longest claim of the debt bound
+    for (int pc = 0; pc < 2; pc++) begin
+      logic [3:0] kind = row_type[pc*4+:4];
+      if (row_valid[pc] && pw_claim_open[pc] && (kind == PHC_ROW_REFPB || kind == PHC_ROW_REFAB)) begin
+        longint waited = pw_claim_cycle - pw_claim_at[pc];
+        check(waited <= longint'(pw_claim_bound) &&
+                  pw_claim_cycle - pw_claim_pdx_at >= longint'(pw_claim_table.xp), $sformatf(
+              "PC%0d REF %0d cycles after a claim raised in power-down (bound %0d), %0d after PDX (tXP %0d)",
+              pc,
+              waited,
+              pw_claim_bound,
+              pw_claim_cycle - pw_claim_pdx_at,
+              pw_claim_table.xp
+              ));
+        if (waited > longint'(pw_claim_wait_max)) pw_claim_wait_max = int'(waited);
+        pw_claim_open[pc] = 1'b0;
+      end
+    end
+  endtask
+
+  always @(posedge clk) pw_claim_monitor();
+
   // apb helpers
   task automatic pw_apb_write_strb(bit [11:0] addr, bit [31:0] data, bit [3:0] strb,
                                    output bit error);
@@ -915,6 +1003,140 @@
     check(point == 2'd2, $sformatf("clock at point %0d, expected 2", point));
   endtask
 
+  // REFAB and REFPB of both pseudo-channels, with the device models' counts before and after each read
+  task automatic pw_claim_counters(output bit [31:0] value[2][2], output int low[2][2],
+                                   output int high[2][2]);
+    for (int pc = 0; pc < 2; pc++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        logic [3:0] row = (kind == 0) ? PHC_ROW_REFAB : PHC_ROW_REFPB;
+        low[pc][kind] = sched_dev_count(pc, row);
+        apb_read(12'(32'(PHC_R_CNT_BASE) + 32'(PHC_R_CNT_STRIDE) * 32'(pc) +
+                     32'(kind == 0 ? PHC_R_CNT_REFAB : PHC_R_CNT_REFPB)), value[pc][kind]);
+        high[pc][kind] = sched_dev_count(pc, row);
+      end
+    end
+  endtask
+
+  // At P of two the claim level is one, so the tick that ends an idle power-down raises a claim.
+  // PD.IDLE is drawn again at every load, so that claims land at varying distances from PDE.
+  task automatic pw_pd_claim(int target);
+    // mode, pull-in, continuous enable, on, off, tPD at the largest value the debt bound allows
+    int settings[3][6] = '{
+        '{int'(PHC_REF_PER_BANK), 0, 0, 2, 1, 0},
+        '{int'(PHC_REF_PER_BANK), 2, 1, 1, 0, 0},
+        '{int'(PHC_REF_ALL_BANK), 0, 0, 2, 1, 1}
+    };
+    traffic.random_windows(4, 32'h1_0000);
+    traffic.id_count = 8;
+    backpressure(10, 90);
+    pw_claim_early = 0;
+    pw_claim_wait_max = 0;
+
+    foreach (settings[s]) begin
+      phc_dev_pkg::phc_timing_t t = phc_dev_pkg::reset_table(target);
+      int mode = settings[s][0];
+      int pull = settings[s][1];
+      int closing;
+      int period;
+      int raised[2];
+      bit [31:0] first_count[2][2];
+      bit [31:0] last_count[2][2];
+      int first_low[2][2];
+      int first_high[2][2];
+      int last_low[2][2];
+      int last_high[2][2];
+      string label = $sformatf(
+          "point %0d mode %0d pull-in %0d continuous %0d", target, mode, pull, settings[s][2]
+      );
+
+      // table and configuration
+      closing = (t.ras > t.rtp) ? t.ras : t.rtp;
+      if (t.wl + 2 + t.wr > closing) closing = t.wl + 2 + t.wr;
+      if (settings[s][5] != 0) begin
+        t.pd = ((t.refi_ab - 1) >> 1) - 1 - t.refwait - closing - t.rp - t.rfc_ab - t.xp;
+        if (t.pd > 255) t.pd = 255;
+      end
+      if (mode == int'(PHC_REF_PER_BANK)) fit_refresh_start(t, (2 + pull) * ((t.refi_pb - 1) >> 1) - 1);
+      program_table(target, t);
+      set_refresh(mode, 1, 2, pull, settings[s][2], settings[s][3], settings[s][4]);
+      dev_refresh_cfg(mode, 2);
+      period = ((mode == int'(PHC_REF_ALL_BANK)) ? t.refi_ab : t.refi_pb) - 1;
+      raised = pw_claim_raised;
+      pw_claim_counters(first_count, first_low, first_high);
+
+      for (int round = 0; round < 8; round++) begin
+        bit hot = (round % 2 == 1);
+        int pde_before = pw_claim_pde_count;
+        int raised_before = pw_claim_raised[0];
+        int early_before = pw_claim_early;
+        int reach = (pull + 1) * (hot ? period >> 1 : period) - 8;
+        int low = 1;
+        int idle;
+        // the hot loads end PD.IDLE close to the claim, so the claim can come within tPD of PDE
+        if (hot) low = reach - t.pd - 4;
+        if (reach > 1023) reach = 1023;
+        if (reach < 1) reach = 1;
+        if (low < 1 || low > reach) low = 1;
+        idle = $urandom_range(reach, low);
+        pw_set_pd(1'b1, idle);
+        temp_hot = 1'b0;
+        pw_claim_next = t;
+        pw_claim_bound_next = t.refwait + closing + t.rp + t.pd + t.xp +
+            ((mode == int'(PHC_REF_ALL_BANK)) ? t.rfc_ab : ((t.rrefd > t.rrd_s) ? t.rrefd : t.rrd_s));
+        if (!pw_claim_on) begin
+          pw_claim_table = pw_claim_next;
+          pw_claim_bound = pw_claim_bound_next;
+        end
+        switch_point(target);
+        if (round == 0)
+          check_rules(label, mode, 2, pull, 1'b1, settings[s][2], settings[s][3], settings[s][4]);
+        pw_claim_on = 1'b1;
+        run_bursts(16, 6, 2);
+        wait_idle();
+        temp_hot = hot;
+
+        // idle for about four power-down residencies, and with DEBT read in the cool ones
+        if (hot) repeat (4 * (pull + 2) * period) @(posedge clk);
+        else debt_watch(2, pull, 4 * (pull + 2) * period / 40 + 2);
+        $display("%s round %0d: PD.IDLE %0d, temperature %0d, %0d PDE, %0d claims on PC0 in power-down, %0d within tPD of PDE",
+                 label, round, idle, hot, pw_claim_pde_count - pde_before,
+                 pw_claim_raised[0] - raised_before, pw_claim_early - early_before);
+      end
+      temp_hot = 1'b0;
+      pw_claim_counters(last_count, last_low, last_high);
+
+      for (int pc = 0; pc < 2; pc++) begin
+        check(!pw_claim_open[pc] || pw_claim_cycle - pw_claim_at[pc] <= longint'(pw_claim_bound),
+              $sformatf("%s: PC%0d claim raised in power-down still open after %0d cycles", label, pc,
+                        pw_claim_cycle - pw_claim_at[pc]));
+        raised[pc] = pw_claim_raised[pc] - raised[pc];
+        check(raised[pc] > 0, $sformatf("%s: no claim raised in power-down on PC%0d", label, pc));
+      end
+      $display("%s: claims raised in power-down PC0 %0d PC1 %0d, longest claim bound %0d", label,
+               raised[0], raised[1], pw_claim_bound);
+
+      // refresh counters against the device models over the configuration
+      for (int pc = 0; pc < 2; pc++)
+        for (int kind = 0; kind < 2; kind++)
+          check(int'(last_count[pc][kind] - first_count[pc][kind]) >=
+                    last_low[pc][kind] - first_high[pc][kind] &&
+                    int'(last_count[pc][kind] - first_count[pc][kind]) <=
+                    last_high[pc][kind] - first_low[pc][kind], $sformatf(
+                "%s: PC%0d %s counter rose by %0d, device model by %0d to %0d",
+                label,
+                pc,
+                kind == 0 ? "REFAB" : "REFPB",
+                last_count[pc][kind] - first_count[pc][kind],
+                last_low[pc][kind] - first_high[pc][kind],
+                last_high[pc][kind] - first_low[pc][kind]
+                ));
+    end
+
+    $display("point %0d: claims raised in power-down PC0 %0d PC1 %0d, %0d of them within tPD of PDE, longest wait for REF %0d cycles",
+             target, pw_claim_raised[0], pw_claim_raised[1], pw_claim_early, pw_claim_wait_max);
+    check(pw_claim_early > 0, $sformatf("point %0d: no claim raised within tPD of PDE", target));
+  endtask
+
   task automatic power_tests(string name, output bit found);
     found = 1'b1;
     pw_checks_on = 1'b1;
@@ -937,6 +1159,9 @@
       "mode_change_pullin": pw_mode_change_pullin();
       "switch_busy_error": pw_switch_busy_error();
       "pd_point2_reset": pw_pd_point2_reset();
+      "pd_claim_point0": pw_pd_claim(0);
+      "pd_claim_point1": pw_pd_claim(1);
+      "pd_claim_point2": pw_pd_claim(2);
       default: begin
         found = 1'b0;
         pw_checks_on = 1'b0;
