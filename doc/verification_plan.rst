@@ -137,6 +137,9 @@ carry the pseudo-channel as a coverpoint of their own.
        front end or queues alone, by the debt and by a switch request
    * - ``cg_fpu_reset``
      - Reset asserted in every state of the frequency and power unit
+   * - ``cg_drain_tick``
+     - A refresh tick due in the first or second cycle of the held drain condition or in the stopped cycle
+       of a switch drain, crossed with the drain completing or resuming, per pseudo-channel
    * - ``cg_sch_batch``, ``cg_sch_issue``
      - Read and write queues full, each reason a batch switches to writes or to reads, RAW and WAW links,
        a promoted head taking its column command or its PRE
@@ -160,6 +163,9 @@ The excluded bins are those that the interface specification or AXI4 rules out:
   valid at the port, which ends power-down first.
 * SRX never follows SRE by exactly tCKESR, because the clock-change handshake starts only after tCKESR.
 * A read is never exactly RL + 2 before PDE or SRE, because both wait for the issued-read FIFOs to empty.
+* A switch drain resumes only when a tick counted in the second cycle of the held condition takes the debt to
+  one, because the frozen front end and the empty queues cannot change. Ticks are a period apart, so a
+  resumed drain has no tick in its first held cycle or its stopped cycle.
 
 The one exclusion from line and branch coverage is the register file's elaboration-time functions.
 
@@ -374,11 +380,27 @@ Refresh
      -
    * - Debt bound and forced-close bound across a power-down hold
      - ``pd_hold_debt_bound`` (tPD at the largest value the debt-bound constraint allows),
-       ``pd_point2_reset`` (power-down at point 2 with every other field at reset)
+       ``pd_point2_reset`` (power-down at point 2 with every other field at reset), ``pd_claim_point0``,
+       ``pd_claim_point1``, ``pd_claim_point2`` (claims raised in power-down)
      - ``cg_fpu_power`` (exit by debt)
    * - Counters REFAB, REFPB, FORCE, PULLIN, CONT and their clear
      - ``regs_counters``, ``refresh_counters_match``
      -
+
+With the reset configuration no claim is raised during power-down, because the debt reaches one, which ends
+power-down, long before the claim level of 7. The tests ``pd_claim_point0``, ``pd_claim_point1`` and
+``pd_claim_point2`` set P to 2, so the claim level is one and the tick that takes the debt to one during an
+idle power-down raises a claim, which ends it. Each runs three configurations at its point: per-bank with a
+pull-in bound of 0, per-bank with a pull-in bound of 2 and continuous mode at ON 1 and OFF 0, and all-bank
+with a pull-in bound of 0 and tPD at the largest value the all-bank debt bound allows. Each configuration is
+loaded eight times with a new PD.IDLE, and each load is followed by traffic and an idle span of about four
+power-down residencies. The flag is high in every other idle span, and PD.IDLE is then drawn just below the
+time the debt takes to reach one, so that claims arrive within tPD of PDE. The testbench takes the claims from
+the refresh checker's inputs and checks that PDX follows PDE by at least tPD and a claim by at most tPD, that
+the REF follows PDX by at least tXP and the claim by at most the longest claim of the debt bound, that DEBT,
+read in the cool idle spans, stays within its bounds, and that REFAB and REFPB rise with the device models'
+counts. A configuration that raises no claim during power-down on one of the pseudo-channels fails, and so
+does a test in which no claim arrives within tPD of PDE.
 
 Frequency switch and power states
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -394,8 +416,8 @@ Frequency switch and power states
      - ``switch_all_pairs``, ``cover_switch_pairs``, ``switch_new_table``
      - ``cg_fpu_switch``
    * - Drain with refresh running, debt paid before PREA and SRE, no tick from the completing cycle
-     - ``switch_with_debt``, ``cover_switch_pairs``, ``review_switch_debt``
-     - ``cg_fpu_switch`` (owed)
+     - ``switch_with_debt``, ``cover_switch_pairs``, ``review_switch_debt``, ``drain_tick_*``
+     - ``cg_fpu_switch`` (owed), ``cg_drain_tick``
    * - Port frozen between units, partial bursts kept, R and B flowing
      - ``switch_long_burst``, ``switch_copy_engine``
      - ``cg_fe_limit`` (freeze bins)
@@ -631,18 +653,20 @@ Known weaknesses
 
 The refresh proofs hold at small sizes only (REFWAIT up to 3, tRFCab up to 7, tREFI up to 60 cycles and tRRD_S
 up to 3). They leave out the power unit's hold. The power-down term of the debt-bound constraints is checked
-in simulation only, by ``pd_hold_debt_bound`` and the refresh checker. The debt bound, no claim or request
-during the exit phase after device reset release and SRX, and forced-close progress are proved with that phase
-(``phc_fpu_ref_exit``) as a free input that follows the power unit's sequence. The proofs assume that
-sequence, and only the refresh checker asserts it, in simulation (Refresh engine, Meeting the debt bound). The
-length of the phase is left free, so the refresh start constraint is not used and the first refresh gap after
-SRX is checked only by the device model. The proofs hold ``phc_fpu_ref_freeze`` low, so the stopped cycle of a
-switch drain is checked in simulation only.
+in simulation only, by ``pd_hold_debt_bound``, ``pd_claim_point0`` to ``pd_claim_point2`` and the refresh
+checker. The debt bound, no claim or request during the exit phase after device reset release and SRX, and
+forced-close progress are proved with that phase (``phc_fpu_ref_exit``) as a free input that follows the power
+unit's sequence. The proofs assume that sequence, and only the refresh checker asserts it, in simulation
+(Refresh engine, Meeting the debt bound). The length of the phase is left free, so the refresh start
+constraint is not used and the first refresh gap after SRX is checked only by the device model. The proofs
+hold ``phc_fpu_ref_freeze`` low, so the stopped cycle of a switch drain is checked in simulation only.
 
-The switch drain tests (``dv/tests_drain.list``) sweep the switch request across the refresh tick grid.
-A tick cannot be seen at the ports, so how often one falls in the cycles of the drain decision is not
-counted. That a tick in the stopped cycle of a drain is not counted is checked only by the refresh
-checker's ``a_freeze_no_tick``.
+The switch drain tests (``dv/tests_drain.list``) sweep the switch request across the refresh tick grid. A tick
+cannot be seen at the ports, so ``cg_drain_tick`` takes it from each refresh engine's interval count and
+period as its checker and cover group see them. It counts the ticks due in the two cycles of the held drain
+condition and in the stopped cycle, and the 21 runs of the list place 58 ticks in stopped cycles and 82 in
+held cycles, counted per pseudo-channel. That a tick in the stopped cycle is not counted is still checked only
+by the refresh checker's ``a_freeze_no_tick``.
 
 The wait bound past the age cap (Interface specification, Wait bound) is derived by reasoning and asserted
 by the scheduler checker in every test, but it is not proved. For a read linked to a queued write it counts

@@ -25,7 +25,14 @@ module phc_tb_cov (
     input logic [1:0] r_resp,
     input logic b_valid,
     input logic b_ready,
-    input logic [1:0] b_resp
+    input logic [1:0] b_resp,
+    input logic drain_stop,
+    input logic drain_hold,
+    input logic [1:0] ref_run,
+    input logic [1:0] ref_hot,
+    input logic [1:0][15:0] ref_interval,
+    input logic [1:0][15:0] ref_last_full,
+    input logic [1:0][15:0] ref_last_half
 );
 
   localparam int LONG_STALL = 16;
@@ -104,11 +111,20 @@ module phc_tb_cov (
     x_channel_cycles: cross cp_channel, cp_cycles;
   endgroup
 
+  // refresh tick due in a switch drain decision, by its distance from the stopped cycle
+  covergroup cg_drain_tick with function sample (bit pc, int lead, bit resumed);
+    cp_pc: coverpoint pc {bins pc0 = {0}; bins pc1 = {1};}
+    cp_lead: coverpoint lead {bins first_held = {2}; bins second_held = {1}; bins stopped = {0};}
+    cp_outcome: coverpoint resumed {bins completed = {0}; bins resumed = {1};}
+    x_lead_outcome: cross cp_lead, cp_outcome;
+  endgroup
+
   cg_phy_row cov_phy_row = new;
   cg_phy_col cov_phy_col = new;
   cg_axi_burst cov_axi_burst = new;
   cg_axi_resp cov_axi_resp = new;
   cg_axi_stall cov_axi_stall = new;
+  cg_drain_tick cov_drain_tick = new;
 
   int stall_run[5];
 
@@ -120,6 +136,42 @@ module phc_tb_cov (
       stall_run[channel] = 0;
     end
   endfunction
+
+  // A tick cannot be seen at the ports, so it is taken from each refresh engine's interval count,
+  // which ticks at the last value of its period, or of the half period while the flag is high.
+  logic [1:0] tick_due;
+  logic [1:0] tick_due_q[3];
+  logic stop_q;
+  int drain_ticks[3];
+  always_comb
+    for (int pc = 0; pc < 2; pc++)
+      tick_due[pc] = ref_run[pc] && (ref_hot[pc] ? ref_interval[pc] >= ref_last_half[pc] :
+          ref_interval[pc] == ref_last_full[pc]);
+
+  // the stopped cycle is known only in the cycle after it, when the drain completes or resumes
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      stop_q <= 1'b0;
+      foreach (tick_due_q[i]) tick_due_q[i] <= '0;
+    end else begin
+      if (stop_q)
+        for (int pc = 0; pc < 2; pc++)
+          for (int lead = 0; lead < 3; lead++)
+            if (tick_due_q[lead][pc]) begin
+              cov_drain_tick.sample(pc[0], lead, !drain_hold);
+              drain_ticks[lead]++;
+            end
+      stop_q <= drain_stop;
+      tick_due_q[0] <= tick_due;
+      tick_due_q[1] <= tick_due_q[0];
+      tick_due_q[2] <= tick_due_q[1];
+    end
+  end
+
+  final
+    if (drain_ticks[0] + drain_ticks[1] + drain_ticks[2] != 0)
+      $display("refresh ticks due in switch drain decisions: %0d stopped cycle, %0d and %0d before it",
+               drain_ticks[0], drain_ticks[1], drain_ticks[2]);
 
   always @(posedge clk) begin
     if (dev_reset_n === 1'b1) begin
@@ -171,5 +223,17 @@ bind phc_tb_top phc_tb_cov u_phc_tb_cov (
     .r_resp     (axi.rresp),
     .b_valid    (axi.bvalid),
     .b_ready    (axi.bready),
-    .b_resp     (axi.bresp)
+    .b_resp     (axi.bresp),
+    .drain_stop (u_dut.u_fpu.u_phc_fpu_chk.phc_fpu_ref_freeze),
+    .drain_hold (u_dut.u_fpu.u_phc_fpu_chk.phc_fpu_sch_hold),
+    .ref_run    ({u_dut.g_pc[1].u_ref.u_phc_ref_chk.phc_fpu_ref_run,
+                  u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_fpu_ref_run}),
+    .ref_hot    ({u_dut.g_pc[1].u_ref.u_phc_ref_cov.phc_temp_hot,
+                  u_dut.g_pc[0].u_ref.u_phc_ref_cov.phc_temp_hot}),
+    .ref_interval({u_dut.g_pc[1].u_ref.u_phc_ref_cov.phc_ref_interval_q,
+                   u_dut.g_pc[0].u_ref.u_phc_ref_cov.phc_ref_interval_q}),
+    .ref_last_full({u_dut.g_pc[1].u_ref.u_phc_ref_chk.phc_ref_last_full_q,
+                   u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_ref_last_full_q}),
+    .ref_last_half({u_dut.g_pc[1].u_ref.u_phc_ref_chk.phc_ref_last_half_q,
+                   u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_ref_last_half_q})
 );

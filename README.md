@@ -138,8 +138,7 @@ while layout is incomplete.
 - The device model's forced-close and temperature margins are its own allowances on top of the limit of the interface specification (Debt).
 - The planted-fault table holds 14 faults in control logic and 16 in data logic against half in each, because rows leave it only when their line is gone (Verification plan, Planted faults).
 - `soak_tight_units` at seed 20003, seen in a seed sweep outside the lists, stops in the testbench when `randomize()` finds no burst for its address windows. This testbench fault is not fixed, and no design check had failed.
-- How often a refresh tick falls in the cycles of a switch drain decision is not counted, and the uncounted tick of the stopped cycle is checked only by one assertion (Verification plan, Known weaknesses).
-- `pd_point2_reset` keeps the reset configuration, in which no claim can be raised during power-down, so the power-down term of the debt bound never acts in it.
+- The uncounted tick of the stopped cycle of a switch drain is checked only by one assertion, and the count of ticks in the drain decision takes the tick from the refresh engine's interval count, because the ports do not show it (Verification plan, Known weaknesses).
 - The refresh proofs hold at small sizes only, leave out the power unit's hold and the stopped cycle of a switch drain, and assume the exit-phase sequence (Verification plan, Known weaknesses).
 - The read return path, write side and scheduler queue proofs hold at small sizes only, and the inductions at four slots per pseudo-channel and at DEPTH 8 did not finish within five and ten minutes (Front end, Read return path and Scheduler, Formal proof).
 - The return latency of a read unit (264 RREADY cycles) is checked only in simulation, and the proofs do not bound the wait (Read return path, Formal proof).
