@@ -137,8 +137,7 @@ while layout is incomplete.
 - The device reset hold is checked only against its earliest release, because the interface specification gives no latest one. The design releases 3 cycles after the earliest, so a change that shortened its hold by up to 3 cycles would pass (Verification plan, Initialization hold).
 - The device model checks the refresh requirement in nanoseconds, with no allowance beyond the debt range and the tick rule's temperature lag, but not the debt in cycles, which only the refresh checker and the proofs check (Verification plan, Device model).
 - The planted-fault table holds 14 faults in control logic and 16 in data logic against half in each, because rows leave it only when their line is gone (Verification plan, Planted faults).
-- How often a refresh tick falls in the cycles of a switch drain decision is not counted, and the uncounted tick of the stopped cycle is checked only by one assertion (Verification plan, Known weaknesses).
-- `pd_point2_reset` keeps the reset configuration, in which no claim can be raised during power-down, so the power-down term of the debt bound never acts in it.
+- The uncounted tick of the stopped cycle of a switch drain is checked only by one assertion, and the count of ticks in the drain decision takes the tick from the refresh engine's interval count, because the ports do not show it (Verification plan, Known weaknesses).
 - The refresh proofs hold at small sizes only, leave out the power unit's hold and the stopped cycle of a switch drain, and assume the exit-phase sequence (Verification plan, Known weaknesses).
 - The read return path, write side and scheduler queue proofs hold at small sizes only, and the inductions at four slots per pseudo-channel and at DEPTH 8 did not finish within five and ten minutes (Front end, Read return path and Scheduler, Formal proof).
 - The return latency of a read unit (264 RREADY cycles) is checked only in simulation, and the proofs do not bound the wait (Read return path, Formal proof).
