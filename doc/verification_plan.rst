@@ -338,11 +338,16 @@ PHY commands and timing
    * - Bank state rules, only PDX in power-down, only SRX in self-refresh
      - every test (device model)
      - ``cg_phy_row`` (PDE, PDX, SRE, SRX)
-   * - MR0 to MR7 in index order as the first commands after the device reset release and after SRX
+   * - MRS, PDE, PDX, SRE and SRX on both pseudo-channels in the same cycle, MRS with one address on both
+     - every test (pair checker)
+     - ``cg_phy_row`` (MRS, PDE, PDX, SRE, SRX)
+   * - MR0 to MR7 in index order as the first commands after the device reset release and after SRX, each
+       MRS with the value of its field in the active table
      - every test (device model), ``mrs_values``
      - ``cg_phy_row`` (MRS)
-   * - Clock-change request only in device reset or from tCKESR after SRE, no SRX while the request or the
-       acknowledge is high, clock change only in device reset or self-refresh
+   * - Clock-change request only in device reset or from tCKESR after SRE, SRX only after a granted
+       handshake since SRE and never while the request or the acknowledge is high, clock change only in
+       device reset or self-refresh
      - every test (device model), ``switch_all_pairs``
      - ``cg_spacing_exact`` (tCKESR)
 
@@ -356,10 +361,22 @@ precharge of an RDA or WRA is placed at the cycle that the timing rules give, an
 later commands count from there. SRE clears the spacing history, so after SRX only tXS binds, and tCKESR is
 taken from the table in force at SRE.
 
-The table and the refresh configuration are taken at the grant of the clock-change handshake, the edge after
-the acknowledge is first sampled high, and come into force at the device reset release or at SRX. A table
-write after the grant is therefore checked only from the next handshake. SRE and SRX without a handshake, as
-the device-model self-test issues them, take the register image at SRX.
+The table with its MR0 to MR7 fields and the refresh configuration are taken at the grant of the
+clock-change handshake, the edge after the acknowledge is first sampled high, and come into force at the
+device reset release or at SRX. A table write after the grant is therefore checked only from the next
+handshake. Every MRS must carry the value of its field in the table in force and leave row address
+bits [14:12] zero. The testbench copies each APB write of an MR field into the table image
+that the device models load, because the tests write these fields with plain APB accesses.
+
+Self-refresh is entered only for a frequency switch, whose handshake runs even when the point stays the
+same, so SRX is an error unless a handshake has been granted since SRE. In self-refresh an acknowledge whose
+point differs from the requested one is not a grant and loads nothing. An SRX without a grant is reported,
+and the model then takes the register image at SRX.
+
+MRS, PDE, PDX, SRE and SRX apply to the whole channel. A pair checker (``phc_dev_pair_check``) sees the row
+buses of both pseudo-channels and reports a cycle in which one of these commands is on one bus only, beside
+another command, or, for MRS, with another address. It is silent during the device reset, where the device
+models report every command.
 
 The refresh requirement is checked per bank against the device's own interval of 3,900 ns, not against the
 programmed tREFI. The demand of a bank is the time since its last REFab or REFpb, or since the device reset
@@ -710,3 +727,12 @@ release (Initialization hold).
 The device model checks the refresh requirement in nanoseconds and not the debt in cycles, so a REF issued
 later than the debt requires but inside the device's interval passes it (Device model). Only the refresh
 checker and the debt-bound proofs check the debt itself.
+
+During the device reset the device model takes the table at every acknowledge, whatever its point, and
+counts the hold from the last completed handshake. The initialization always requests point 0, so a release
+after an acknowledge for another point is not reported by the model itself.
+
+The device model does not report an MRS outside the mode-register writes after the release and SRX, and
+checks the unused bank and address fields only for MRS. The device-model self-test drives one pseudo-channel
+and a copy of its channel-wide commands on the other, so the pair checker sees no independent second bus
+there.

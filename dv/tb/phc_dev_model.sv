@@ -6,7 +6,9 @@ module phc_dev_model #(
     input logic clk,
     input logic dev_reset_n,
     input logic clk_req,
+    input logic [1:0] clk_point,
     input logic clk_ack,
+    input logic [1:0] clk_ack_point,
     input logic row_valid,
     input logic [3:0] row_type,
     input logic [1:0] row_bg,
@@ -73,10 +75,17 @@ module phc_dev_model #(
   int grant_postpone = int'(PHC_CFG_RST_REF_POST);
   int grant_pull_in = int'(PHC_CFG_RST_REF_PULL);
   int grant_mode = REF_PER_BANK;
+  logic [7:0] grant_modes[NUM_MODE_REGS] = '{default: '0};
   bit req_q = 1'b0;
 
-  // mode registers still to be written after the release or SRX, MR0 first
+  // point of the request in flight, and a grant since the last SRE
+  logic [1:0] requested_point = 2'd0;
+  bit sr_granted = 1'b0;
+
+  // mode registers still to be written after the release or SRX, MR0 first, and the values the
+  // active table gives them
   int exit_mr_next = PHC_MR_NUM;
+  logic [7:0] table_modes[NUM_MODE_REGS] = '{default: '0};
 
   // device state
   int cycle = 0;
@@ -380,11 +389,12 @@ module phc_dev_model #(
   endfunction
 
   // The grant is the configuration load, so a table or REF_CTRL write after it waits for the
-  // next handshake. SRE and SRX without a handshake, as the self-test issues them, take the
-  // register image at SRX.
+  // next handshake. An SRX with no grant since SRE is reported, and the model then goes on with
+  // the register image at SRX.
   function automatic void take_grant();
     grant_seen = 1'b1;
     grant_tbl = table_store[point];
+    for (int i = 0; i < NUM_MODE_REGS; i++) grant_modes[i] = mode_store[point][i];
     grant_postpone = postpone_next;
     grant_pull_in = pull_in_next;
     grant_mode = refresh_mode_next;
@@ -398,6 +408,7 @@ module phc_dev_model #(
     postpone = grant_postpone;
     pull_in = grant_pull_in;
     refresh_mode = grant_mode;
+    for (int i = 0; i < NUM_MODE_REGS; i++) table_modes[i] = grant_modes[i];
     grant_seen = 1'b0;
     exit_mr_next = 0;
     for (int b = 0; b < NUM_BANKS; b++) restart_window(b);
@@ -434,6 +445,7 @@ module phc_dev_model #(
     write_beats.delete();
     for (int i = 0; i < 8; i++) mode_reg[i] = '0;
     exit_mr_next = PHC_MR_NUM;
+    sr_granted = 1'b0;
   endfunction
 
   // rules every command obeys after MRS, PDX and SRX
@@ -580,6 +592,10 @@ module phc_dev_model #(
     if (t == PHC_ROW_SRX && (clk_req === 1'b1 || clk_ack === 1'b1))
       fail("clock change", "SRX during the clock-change handshake");
 
+    // every self-refresh belongs to a switch, whose handshake is granted before SRX
+    if (t == PHC_ROW_SRX && power == SELF_REFRESH && !sr_granted)
+      fail("clock change", "SRX with no granted clock-change handshake since SRE");
+
     // after the release and after SRX the first commands are MR0 to MR7 in index order
     if (exit_mr_next < PHC_MR_NUM) begin
       if (t != PHC_ROW_MRS)
@@ -647,6 +663,15 @@ module phc_dev_model #(
         if (int'(addr[PHC_MR_IDX_LSB+:PHC_MR_IDX_W]) >= PHC_MR_NUM)
           fail("MRS", $sformatf(
                "mode register %0d does not exist", addr[PHC_MR_IDX_LSB+:PHC_MR_IDX_W]));
+        else if (addr[PHC_MR_VAL_LSB+:PHC_MR_VAL_W] !== table_modes[addr[PHC_MR_IDX_LSB+:3]])
+          fail("MR value", $sformatf(
+               "MRS writes %h to MR%0d, the active table holds %h",
+               addr[PHC_MR_VAL_LSB+:PHC_MR_VAL_W],
+               addr[PHC_MR_IDX_LSB+:PHC_MR_IDX_W],
+               table_modes[addr[PHC_MR_IDX_LSB+:3]]
+               ));
+        if (addr[14:PHC_MR_IDX_LSB+PHC_MR_IDX_W] != '0)
+          fail("MRS", $sformatf("MRS with row address %h, bits above the index set", addr));
       end
 
       PHC_ROW_PDE: check_data_quiet(command);
@@ -728,6 +753,7 @@ module phc_dev_model #(
         sre_tbl = tbl;
         ack_rise = NEVER;
         grant_seen = 1'b0;
+        sr_granted = 1'b0;
         // SRE needs every earlier spacing met, so after SRX only tXS binds, counted in the new
         // table's cycles
         for (int c = 0; c < NUM_BANKS; c++) begin
@@ -885,14 +911,20 @@ module phc_dev_model #(
 
       // handshake of a frequency switch, requested tCKESR after SRE in cycles of the old table
       if (clk_req === 1'b1 && !req_q) begin
+        requested_point = clk_point;
         if (power != SELF_REFRESH)
           fail("clock change", "clock-change request outside self-refresh and device reset");
         else need("tCKESR", "clock-change request", -1, t_sre, sre_tbl.ckesr, "SRE");
       end
       req_q = (clk_req === 1'b1);
       if (clk_ack === 1'b1 && !ack_q) ack_rise = cycle;
-      if (power == SELF_REFRESH && clk_ack === 1'b1 && ack_rise != NEVER && cycle == ack_rise + 1)
+
+      // an acknowledge with another point than requested is no grant, the block asks again
+      if (power == SELF_REFRESH && clk_ack === 1'b1 && ack_rise != NEVER && cycle == ack_rise + 1 &&
+          clk_ack_point === requested_point) begin
         take_grant();
+        sr_granted = 1'b1;
+      end
       ack_q = (clk_ack === 1'b1);
 
       // clock changes only while the device cannot see them

@@ -35,6 +35,8 @@ package phc_dev_pkg;
   } phc_timing_t;
 
   localparam int NUM_FIELDS = 28;
+  localparam int FIRST_MODE_FIELD = 28;
+  localparam int NUM_MODE_REGS = 8;
   localparam int NUM_POINTS = 3;
   localparam int NUM_BANKS = 16;
 
@@ -232,14 +234,22 @@ package phc_dev_pkg;
   // entry of its point at every configuration load (device reset release and SRX), as the
   // design does, so a table written ahead of a switch is checked only from that switch on.
   // A device reset returns the store to the reset tables, as the controller reset does.
+  // The MR0 to MR7 fields (8 bits, reset 0) are kept beside the timing fields.
   phc_timing_t table_store[NUM_POINTS] = '{RESET_TABLE_P0, RESET_TABLE_P1, RESET_TABLE_P2};
+  logic [7:0] mode_store[NUM_POINTS][NUM_MODE_REGS] = '{default: '0};
 
   function automatic void table_store_reset();
-    for (int p = 0; p < NUM_POINTS; p++) table_store[p] = reset_table(p);
+    for (int p = 0; p < NUM_POINTS; p++) begin
+      table_store[p] = reset_table(p);
+      for (int i = 0; i < NUM_MODE_REGS; i++) mode_store[p][i] = '0;
+    end
   endfunction
 
   function automatic void table_store_write(int point, int index, int value);
-    if (point >= 0 && point < NUM_POINTS) set_table_field(table_store[point], index, value);
+    if (point < 0 || point >= NUM_POINTS) return;
+    if (index >= FIRST_MODE_FIELD && index < FIRST_MODE_FIELD + NUM_MODE_REGS)
+      mode_store[point][index-FIRST_MODE_FIELD] = value[7:0];
+    else set_table_field(table_store[point], index, value);
   endfunction
 
   function automatic void table_store_set(int point, phc_timing_t t);

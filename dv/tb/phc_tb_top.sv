@@ -127,7 +127,9 @@ module phc_tb_top;
       .clk(clk),
       .dev_reset_n(dev_reset_n),
       .clk_req(clk_req),
+      .clk_point(clk_point),
       .clk_ack(clk_ack),
+      .clk_ack_point(clk_ack_point),
       .row_valid(row_valid[0]),
       .row_type(row_type[3:0]),
       .row_bg(row_bg[1:0]),
@@ -153,7 +155,9 @@ module phc_tb_top;
       .clk(clk),
       .dev_reset_n(dev_reset_n),
       .clk_req(clk_req),
+      .clk_point(clk_point),
       .clk_ack(clk_ack),
+      .clk_ack_point(clk_ack_point),
       .row_valid(row_valid[1]),
       .row_type(row_type[7:4]),
       .row_bg(row_bg[3:2]),
@@ -171,6 +175,14 @@ module phc_tb_top;
       .rdata(rdata[511:256]),
       .temp_hot(temp_hot),
       .point(point)
+  );
+
+  phc_dev_pair_check u_pair (
+      .clk(clk),
+      .dev_reset_n(dev_reset_n),
+      .row_valid(row_valid),
+      .row_type(row_type),
+      .row_addr(row_addr)
   );
 
   phc_scoreboard sb;
@@ -296,6 +308,24 @@ module phc_tb_top;
       init_written <= value;
       u_dev0.set_reset_hold(int'(value));
       u_dev1.set_reset_hold(int'(value));
+    end
+  end
+
+  // The tests write the mode-register fields with plain APB accesses, so the table image takes
+  // them from the bus.
+  always @(posedge clk) begin
+    int table_point;
+    int offset;
+    int index;
+    if (rst_n && apb.psel && apb.penable && apb.pready && apb.pwrite && !apb.pslverr &&
+        apb.pstrb[0] && apb.paddr >= PHC_R_TBL_BASE &&
+        apb.paddr < PHC_R_TBL_BASE + 3 * PHC_R_TBL_STRIDE) begin
+      table_point = (32'(apb.paddr) - 32'(PHC_R_TBL_BASE)) / 32'(PHC_R_TBL_STRIDE);
+      offset = (32'(apb.paddr) - 32'(PHC_R_TBL_BASE)) % 32'(PHC_R_TBL_STRIDE);
+      index = offset / 4;
+      if (offset % 4 == 0 && index >= phc_dev_pkg::FIRST_MODE_FIELD &&
+          index < phc_dev_pkg::FIRST_MODE_FIELD + phc_dev_pkg::NUM_MODE_REGS)
+        phc_dev_pkg::table_store_write(table_point, index, int'(apb.pwdata[7:0]));
     end
   end
 
@@ -1221,6 +1251,7 @@ module phc_tb_top;
     finishing = 1'b1;
     u_dev0.check_final();
     u_dev1.check_final();
+    $display("channel-wide commands checked on both pseudo-channels: %0d", u_pair.commands_checked);
     check(u_dev0.reset_holds_checked != 0 && u_dev1.reset_holds_checked != 0,
           "the device models checked no device reset hold");
     passed = sb.passed + checks_passed;

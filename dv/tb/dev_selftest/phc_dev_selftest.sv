@@ -30,6 +30,20 @@ module phc_dev_selftest;
   logic [255:0] rdata;
   logic temp_hot = 1'b0;
 
+  // the other pseudo-channel repeats every channel-wide command unless a case drives it
+  logic peer_manual = 1'b0;
+  logic manual_valid = 1'b0;
+  logic [3:0] manual_type = '0;
+  logic [14:0] manual_addr = '0;
+  logic peer_valid;
+  logic [3:0] peer_type;
+  logic [14:0] peer_addr;
+
+  assign peer_valid = peer_manual ? manual_valid : (row_valid === 1'b1 && row_type inside {
+      PHC_ROW_MRS, PHC_ROW_PDE, PHC_ROW_PDX, PHC_ROW_SRE, PHC_ROW_SRX});
+  assign peer_type = peer_manual ? manual_type : row_type;
+  assign peer_addr = peer_manual ? manual_addr : row_addr;
+
   phc_clkgen u_clkgen (
       .clk(clk),
       .clk_req(clk_req),
@@ -45,7 +59,9 @@ module phc_dev_selftest;
       .clk(clk),
       .dev_reset_n(dev_reset_n),
       .clk_req(clk_req),
+      .clk_point(clk_point),
       .clk_ack(clk_ack),
+      .clk_ack_point(clk_ack_point),
       .row_valid(row_valid),
       .row_type(row_type),
       .row_bg(row_bg),
@@ -63,6 +79,14 @@ module phc_dev_selftest;
       .rdata(rdata),
       .temp_hot(temp_hot),
       .point(point)
+  );
+
+  phc_dev_pair_check u_pair (
+      .clk(clk),
+      .dev_reset_n(dev_reset_n),
+      .row_valid({row_valid, peer_valid}),
+      .row_type({row_type, peer_type}),
+      .row_addr({row_addr, peer_addr})
   );
 
   // table with distinct values, so a check reading the wrong field shows
@@ -118,6 +142,9 @@ module phc_dev_selftest;
     logic [31:0]  strobe;
   } beat_t;
 
+  // mode-register fields of the test table, distinct and nonzero
+  localparam logic [7:0] TEST_MODES[8] = '{8'h3c, 8'h65, 8'h8e, 8'hb7, 8'he0, 8'h09, 8'h32, 8'h5b};
+
   int test_postpone = 8;
   int test_pull_in = int'(PHC_CFG_RST_REF_PULL);
   int test_mode = REF_OFF;
@@ -141,6 +168,7 @@ module phc_dev_selftest;
   always @(negedge clk) begin
     row_valid <= 1'b0;
     col_valid <= 1'b0;
+    manual_valid <= 1'b0;
     if (write_plan.exists(edge_count + 1)) begin
       wdata_valid <= 1'b1;
       wdata <= write_plan[edge_count+1].data;
@@ -165,6 +193,12 @@ module phc_dev_selftest;
     row_type = t;
     {row_bg, row_ba} = 4'(b);
     row_addr = 15'(addr);
+  endtask
+
+  task automatic peer_row(logic [3:0] t, int addr = 0);
+    manual_valid = 1'b1;
+    manual_type  = t;
+    manual_addr  = 15'(addr);
   endtask
 
   task automatic col(logic [1:0] t, int b, int c = 0, logic [255:0] data = '0,
@@ -203,21 +237,48 @@ module phc_dev_selftest;
     dev_reset_n = 1'b1;
   endtask
 
-  // MR0 to MR7 from offset start, spacing apart
-  task automatic mode_registers(int start, int spacing);
+  // MRS row address of MRi with the test table's value
+  function automatic int mrs_addr(int i);
+    return (i << PHC_MR_IDX_LSB) | int'(TEST_MODES[i]);
+  endfunction
+
+  // MR0 to MR7 from offset start, spacing apart, with the values of the point's table image
+  task automatic mode_registers(int start, int spacing, int table_point = 0);
     for (int i = 0; i < PHC_MR_NUM; i++) begin
       at(start + i * spacing);
-      row(PHC_ROW_MRS, 0, (i << PHC_MR_IDX_LSB) | i);
+      row(PHC_ROW_MRS, 0, (i << PHC_MR_IDX_LSB) | int'(mode_store[table_point][i]));
     end
+  endtask
+
+  // clock-change handshake of a switch, ending when the acknowledge has fallen
+  task automatic clock_handshake(logic [1:0] target);
+    clk_point = target;
+    clk_req   = 1'b1;
+    wait (clk_ack === 1'b1);
+    @(negedge clk);
+    clk_req = 1'b0;
+    wait (clk_ack === 1'b0);
+  endtask
+
+  // SRE at offset 0 and the handshake from tCKESR, then offsets count from the SRX slot
+  task automatic self_refresh(logic [1:0] target = 2'd0);
+    at(0);
+    row(PHC_ROW_SRE);
+    at(TEST_TABLE.ckesr);
+    clock_handshake(target);
+    repeat (2) @(negedge clk);
+    base = edge_count + 2;
   endtask
 
   // The model returns the register image to reset values, so program it again. Offsets count
   // from tMRD after MR7 unless the mode-register writes are left to the case.
   task automatic device_reset(phc_timing_t timing = TEST_TABLE, bit write_modes = 1'b1);
     @(negedge clk);
+    peer_manual = 1'b0;
     dev_reset_n = 1'b0;
     repeat (3) @(negedge clk);
     table_store_set(0, timing);
+    for (int i = 0; i < PHC_MR_NUM; i++) table_store_write(0, FIRST_MODE_FIELD + i, int'(TEST_MODES[i]));
     u_dev.set_refresh_cfg(test_postpone, test_mode, test_pull_in);
     write_plan.delete();
     read_seen.delete();
@@ -573,7 +634,7 @@ module phc_dev_selftest;
         name = "MRS-ACT";
         rule = "tMRD";
         at(0);
-        row(PHC_ROW_MRS, 0, 'h312);
+        row(PHC_ROW_MRS, 0, mrs_addr(3));
         at(11 + d);
         row(PHC_ROW_ACT, 0);
       end
@@ -615,23 +676,30 @@ module phc_dev_selftest;
         at(16 + d);
         row(PHC_ROW_ACT, 0);
       end
+      // A granted handshake cannot end within tCKESR of SRE, so the early SRX comes without one.
       36: begin
         name = "SRE-SRX";
         rule = "tCKESR";
-        at(0);
-        row(PHC_ROW_SRE);
-        at(8 + d);
-        row(PHC_ROW_SRX);
+        if (d == 0) begin
+          self_refresh();
+          at(0);
+          row(PHC_ROW_SRX);
+        end else begin
+          companion = "clock change";
+          at(0);
+          row(PHC_ROW_SRE);
+          at(7);
+          row(PHC_ROW_SRX);
+        end
       end
       37: begin
         name = "SRX-MRS";
         rule = "tXS";
+        self_refresh();
         at(0);
-        row(PHC_ROW_SRE);
-        at(8);
         row(PHC_ROW_SRX);
-        at(53 + d);
-        row(PHC_ROW_MRS, 0, 'h000);
+        at(45 + d);
+        row(PHC_ROW_MRS, 0, mrs_addr(0));
       end
       38: begin
         name = "RD-SRE";
@@ -651,13 +719,13 @@ module phc_dev_selftest;
         at(17);
         row(PHC_ROW_PREA);
         at(22 + d);
-        row(PHC_ROW_MRS, 0, 'h100);
+        row(PHC_ROW_MRS, 0, mrs_addr(1));
       end
       40: begin
         name = "MRS-PDE";
         rule = "tMRD";
         at(0);
-        row(PHC_ROW_MRS, 0, 'h200);
+        row(PHC_ROW_MRS, 0, mrs_addr(2));
         at(11 + d);
         row(PHC_ROW_PDE);
       end
@@ -1065,6 +1133,8 @@ module phc_dev_selftest;
     row(PHC_ROW_REFAB);
     at(2000);
     row(PHC_ROW_SRE);
+    at(2000 + TEST_TABLE.ckesr);
+    clock_handshake(2'd0);
     at(4000);
     row(PHC_ROW_SRX);
     mode_registers(4000 + TEST_TABLE.xs, TEST_TABLE.mrd);
@@ -1079,6 +1149,8 @@ module phc_dev_selftest;
     row(PHC_ROW_REFAB);
     at(4000);
     row(PHC_ROW_SRE);
+    at(4000 + TEST_TABLE.ckesr);
+    clock_handshake(2'd0);
     at(6000);
     row(PHC_ROW_SRX);
     mode_registers(6000 + TEST_TABLE.xs, TEST_TABLE.mrd);
@@ -1091,6 +1163,8 @@ module phc_dev_selftest;
     row(PHC_ROW_REFAB);
     at(4000);
     row(PHC_ROW_SRE);
+    at(4000 + TEST_TABLE.ckesr);
+    clock_handshake(2'd0);
     at(6000);
     row(PHC_ROW_SRX);
     mode_registers(6000 + TEST_TABLE.xs, TEST_TABLE.mrd);
@@ -1116,9 +1190,11 @@ module phc_dev_selftest;
     temp_hot = 1'b1;
     at(0);
     row(PHC_ROW_SRE);
-    at(100);
+    at(TEST_TABLE.ckesr);
+    clock_handshake(2'd0);
+    at(200);
     row(PHC_ROW_SRX);
-    base += 100;
+    base += 200;
     mode_registers(TEST_TABLE.xs, TEST_TABLE.mrd);
     refresh_run(1400, 80, 5, {1381}, 160);
     expect_rule("hot, bank 5 first refreshed 1,381 cycles after SRX", "");
@@ -1126,9 +1202,11 @@ module phc_dev_selftest;
     device_reset();
     at(0);
     row(PHC_ROW_SRE);
-    at(100);
+    at(TEST_TABLE.ckesr);
+    clock_handshake(2'd0);
+    at(200);
     row(PHC_ROW_SRX);
-    base += 100;
+    base += 200;
     mode_registers(TEST_TABLE.xs, TEST_TABLE.mrd);
     refresh_run(1400, 80, 5, {1382}, 160);
     expect_rule("hot, bank 5 first refreshed 1,382 cycles after SRX", "refresh requirement");
@@ -1149,15 +1227,15 @@ module phc_dev_selftest;
 
     device_reset(TEST_TABLE, 1'b0);
     at(0);
-    row(PHC_ROW_MRS, 0, 'h000);
+    row(PHC_ROW_MRS, 0, mrs_addr(0));
     at(11);
-    row(PHC_ROW_MRS, 0, 'h200);
+    row(PHC_ROW_MRS, 0, mrs_addr(2));
     expect_rule("MR2 after MR0", "exit sequence");
 
     device_reset(TEST_TABLE, 1'b0);
     for (int i = 0; i < 7; i++) begin
       at(11 * i);
-      row(PHC_ROW_MRS, 0, i << PHC_MR_IDX_LSB);
+      row(PHC_ROW_MRS, 0, mrs_addr(i));
     end
     at(77);
     col(PHC_COL_RD, 0);
@@ -1166,7 +1244,7 @@ module phc_dev_selftest;
     device_reset(TEST_TABLE, 1'b0);
     for (int i = 0; i < 4; i++) begin
       at(11 * i);
-      row(PHC_ROW_MRS, 0, i << PHC_MR_IDX_LSB);
+      row(PHC_ROW_MRS, 0, mrs_addr(i));
     end
     at(44);
     row(PHC_ROW_REFAB);
@@ -1179,21 +1257,19 @@ module phc_dev_selftest;
     expect_rule("ACT tMRD after MR7", "");
 
     device_reset();
+    self_refresh();
     at(0);
-    row(PHC_ROW_SRE);
-    at(8);
     row(PHC_ROW_SRX);
-    at(53);
+    at(45);
     row(PHC_ROW_ACT, 0);
     expect_rule("ACT at tXS after SRX", "exit sequence");
 
     device_reset();
+    self_refresh();
     at(0);
-    row(PHC_ROW_SRE);
-    at(8);
     row(PHC_ROW_SRX);
-    mode_registers(53, 11);
-    at(53 + 88);
+    mode_registers(45, 11);
+    at(45 + 88);
     row(PHC_ROW_REFAB);
     expect_rule("REFab tMRD after MR7 after SRX", "");
   endtask
@@ -1254,6 +1330,229 @@ module phc_dev_selftest;
     end
   endtask
 
+  // MRS, PDE, PDX, SRE and SRX on both pseudo-channels in one cycle
+  task automatic pair_cases();
+    device_reset();
+    at(0);
+    peer_manual = 1'b1;
+    row(PHC_ROW_PDE);
+    peer_row(PHC_ROW_PDE);
+    at(9);
+    row(PHC_ROW_PDX);
+    peer_row(PHC_ROW_PDX);
+    at(16);
+    row(PHC_ROW_MRS, 0, mrs_addr(6));
+    peer_row(PHC_ROW_MRS, mrs_addr(6));
+    at(27);
+    peer_row(PHC_ROW_ACT, 0);
+    expect_rule("PDE, PDX and MRS aligned, ACT on one channel", "");
+
+    device_reset();
+    at(0);
+    peer_manual = 1'b1;
+    row(PHC_ROW_SRE);
+    peer_row(PHC_ROW_SRE);
+    at(TEST_TABLE.ckesr);
+    clock_handshake(2'd0);
+    repeat (2) @(negedge clk);
+    base = edge_count + 2;
+    at(0);
+    row(PHC_ROW_SRX);
+    peer_row(PHC_ROW_SRX);
+    expect_rule("SRE and SRX aligned", "");
+
+    device_reset();
+    at(0);
+    peer_manual = 1'b1;
+    row(PHC_ROW_SRE);
+    at(1);
+    peer_row(PHC_ROW_SRE);
+    expect_rule("SRE one cycle later on the other channel", "both pseudo-channels");
+
+    device_reset();
+    at(0);
+    peer_manual = 1'b1;
+    row(PHC_ROW_PDE);
+    peer_row(PHC_ROW_PDE);
+    at(9);
+    peer_row(PHC_ROW_PDX);
+    at(10);
+    row(PHC_ROW_PDX);
+    expect_rule("PDX one cycle earlier on the other channel", "both pseudo-channels");
+
+    device_reset();
+    at(0);
+    peer_manual = 1'b1;
+    row(PHC_ROW_MRS, 0, mrs_addr(2));
+    expect_rule("MRS on one channel only", "both pseudo-channels");
+
+    device_reset();
+    at(0);
+    peer_manual = 1'b1;
+    peer_row(PHC_ROW_PDE);
+    expect_rule("PDE on the other channel only", "both pseudo-channels");
+
+    device_reset();
+    at(0);
+    peer_manual = 1'b1;
+    row(PHC_ROW_SRE);
+    peer_row(PHC_ROW_PDE);
+    expect_rule("SRE beside PDE", "both pseudo-channels");
+
+    device_reset();
+    at(0);
+    peer_manual = 1'b1;
+    row(PHC_ROW_MRS, 0, mrs_addr(4));
+    peer_row(PHC_ROW_MRS, mrs_addr(4) ^ 1);
+    expect_rule("MRS with another value on the other channel", "both pseudo-channels");
+
+    // commands during the device reset are the device model's to report
+    @(negedge clk);
+    dev_reset_n = 1'b0;
+    #1 peer_row(PHC_ROW_PDE);
+    @(negedge clk);
+    dev_reset_n = 1'b1;
+    expect_rule("PDE on one channel during device reset", "reset hold");
+    device_reset();
+  endtask
+
+  // MRS values against MR0 to MR7 of the table taken at the grant
+  task automatic mode_value_cases();
+    logic [7:0] point1_modes[8];
+    logic [7:0] old_value;
+
+    device_reset();
+    at(0);
+    checks++;
+    for (int i = 0; i < PHC_MR_NUM; i++) begin
+      if (u_dev.mode_reg[i] !== TEST_MODES[i]) begin
+        failures++;
+        $display("SELFTEST FAIL MR%0d holds %h after the release, written %h", i, u_dev.mode_reg[i],
+                 TEST_MODES[i]);
+      end
+    end
+
+    device_reset(TEST_TABLE, 1'b0);
+    for (int i = 0; i < PHC_MR_NUM; i++) begin
+      at(11 * i);
+      row(PHC_ROW_MRS, 0, i == 3 ? mrs_addr(i) ^ 'h40 : mrs_addr(i));
+    end
+    expect_rule("MR3 written with another value after the release", "MR value");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_MRS, 0, mrs_addr(0) | 'h1000);
+    expect_rule("MRS with row address bit 12 set", "MRS");
+
+    device_reset();
+    at(0);
+    row(PHC_ROW_MRS, 0, (5 << PHC_MR_IDX_LSB) | int'(TEST_MODES[6]));
+    expect_rule("MRS to MR5 with the value of MR6", "MR value");
+
+    // MR0 to MR7 of point 1 after a switch there, not those of point 0
+    for (int pass = 0; pass < 2; pass++) begin
+      device_reset();
+      for (int i = 0; i < PHC_MR_NUM; i++) begin
+        point1_modes[i] = 8'(8'hc1 + 8'h1d * i);
+        table_store_write(1, FIRST_MODE_FIELD + i, int'(point1_modes[i]));
+      end
+      self_refresh(2'd1);
+      at(0);
+      row(PHC_ROW_SRX);
+      mode_registers(POINT1_TXS, POINT1_TMRD, pass == 0 ? 1 : 0);
+      expect_rule(pass == 0 ? "point 1 values after a switch to point 1" :
+                  "point 0 values after a switch to point 1", pass == 0 ? "" : "MR value");
+    end
+    checks++;
+    for (int i = 0; i < PHC_MR_NUM; i++) begin
+      if (u_dev.table_modes[i] !== point1_modes[i]) begin
+        failures++;
+        $display("SELFTEST FAIL active MR%0d %h after the switch to point 1, table %h", i,
+                 u_dev.table_modes[i], point1_modes[i]);
+      end
+    end
+
+    // a field written after the grant waits for the next load, one written before it is taken
+    for (int pass = 0; pass < 2; pass++) begin
+      bit late;
+      late = (pass == 0);
+      device_reset();
+      old_value = mode_store[0][5];
+      at(0);
+      row(PHC_ROW_SRE);
+      at(10);
+      if (!late) table_store_write(0, FIRST_MODE_FIELD + 5, 'h77);
+      clk_point = 2'd0;
+      clk_req   = 1'b1;
+      wait (clk_ack === 1'b1);
+      repeat (3) @(negedge clk);
+      if (late) table_store_write(0, FIRST_MODE_FIELD + 5, 'h77);
+      clk_req = 1'b0;
+      wait (clk_ack === 1'b0);
+      repeat (2) @(negedge clk);
+      base = edge_count + 2;
+      at(0);
+      row(PHC_ROW_SRX);
+      for (int i = 0; i < PHC_MR_NUM; i++) begin
+        at(45 + 11 * i);
+        row(PHC_ROW_MRS, 0, i == 5 ? (5 << PHC_MR_IDX_LSB) | int'(old_value) : mrs_addr(i));
+      end
+      expect_rule(late ? "MR5 written after the grant" : "MR5 written before the grant",
+                  late ? "" : "MR value");
+    end
+  endtask
+
+  // SRX needs a granted handshake since SRE
+  task automatic srx_grant_cases();
+    device_reset();
+    at(0);
+    row(PHC_ROW_SRE);
+    at(50);
+    row(PHC_ROW_SRX);
+    expect_rule("SRX with no handshake since SRE", "clock change");
+
+    // the grant of one self-refresh does not carry to the next
+    device_reset();
+    self_refresh();
+    at(0);
+    row(PHC_ROW_SRX);
+    mode_registers(45, 11);
+    at(140);
+    row(PHC_ROW_SRE);
+    at(190);
+    row(PHC_ROW_SRX);
+    expect_rule("second SRX with no handshake of its own", "clock change");
+
+    // A stale acknowledge carries point 2 to a request for point 1, which is no grant.
+    device_reset();
+    at(0);
+    row(PHC_ROW_SRE);
+    at(10);
+    u_clkgen.stale_ack_mode(1'b1);
+    clk_point = 2'd2;
+    clk_req   = 1'b1;
+    repeat (5) @(negedge clk);
+    clk_req = 1'b0;
+    repeat (3) @(negedge clk);
+    clk_point = 2'd1;
+    clk_req   = 1'b1;
+    wait (clk_ack === 1'b1);
+    checks++;
+    if (clk_ack_point !== 2'd2) begin
+      failures++;
+      $display("SELFTEST FAIL stale acknowledge carried point %0d", clk_ack_point);
+    end
+    @(negedge clk);
+    clk_req = 1'b0;
+    wait (clk_ack === 1'b0);
+    u_clkgen.stale_ack_mode(1'b0);
+    repeat (2) @(negedge clk);
+    base = edge_count + 2;
+    at(0);
+    row(PHC_ROW_SRX);
+    expect_rule("SRX after an acknowledge for another point", "clock change");
+  endtask
+
   // clock generator handshake and the table loaded at SRX
   task automatic clock_cases();
     realtime t0;
@@ -1294,7 +1593,7 @@ module phc_dev_selftest;
     base = edge_count + 2;
     at(0);
     row(PHC_ROW_SRX);
-    mode_registers(POINT1_TXS, POINT1_TMRD);
+    mode_registers(POINT1_TXS, POINT1_TMRD, 1);
     at(POINT1_TXS + PHC_MR_NUM * POINT1_TMRD);
     row(PHC_ROW_ACT, 0);
     at(POINT1_TXS + PHC_MR_NUM * POINT1_TMRD + POINT1_TRCDRD);
@@ -1390,6 +1689,9 @@ module phc_dev_selftest;
     refresh_cases();
     exit_cases();
     handshake_cases();
+    pair_cases();
+    mode_value_cases();
+    srx_grant_cases();
     clock_cases();
     reset_hold_cases();
     u_dev.check_final();
