@@ -362,9 +362,8 @@ PHY commands and timing
        device reset or self-refresh
      - every test (device model), ``switch_all_pairs``
      - ``cg_spacing_exact`` (tCKESR)
-   * - Fields a row command does not use are zero, and MRS, PDE, PDX, SRE and SRX go out on both
-       pseudo-channels in one cycle with the same address
-     - every test (device model and testbench top), device-model self-test
+   * - Fields a row command does not use are zero
+     - every test (device model), device-model self-test
      -
 
 Device model

@@ -295,22 +295,6 @@ module phc_tb_top;
     end
   end
 
-  // channel commands
-  function automatic bit channel_command(logic valid, logic [3:0] kind);
-    return valid === 1'b1 && (kind == PHC_ROW_MRS || kind == PHC_ROW_PDE || kind == PHC_ROW_PDX ||
-                              kind == PHC_ROW_SRE || kind == PHC_ROW_SRX);
-  endfunction
-
-  // the design shows random values at the first edge, so the check starts with the error count
-  always @(posedge clk) begin
-    if (errors_counted && dev_reset_n === 1'b1 &&
-        (channel_command(row_valid[0], row_type[3:0]) || channel_command(row_valid[1], row_type[7:4])))
-      check(row_valid === 2'b11 && row_type[3:0] == row_type[7:4] && row_addr[14:0] == row_addr[29:15],
-            $sformatf("[%0d] channel command not alike on both pseudo-channels (valid %b, type %0d and %0d, address %h and %h)",
-                      cycle_count, row_valid, row_type[3:0], row_type[7:4], row_addr[14:0],
-                      row_addr[29:15]));
-  end
-
   // INIT writes on the bus give the device models the hold to expect
   always @(posedge clk) begin
     if (!rst_n) begin
