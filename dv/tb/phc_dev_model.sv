@@ -684,8 +684,6 @@ module phc_dev_model #(
                addr[PHC_MR_IDX_LSB+:PHC_MR_IDX_W],
                table_modes[addr[PHC_MR_IDX_LSB+:3]]
                ));
-        if (addr[14:PHC_MR_IDX_LSB+PHC_MR_IDX_W] != '0)
-          fail("MRS", $sformatf("MRS with row address %h, bits above the index set", addr));
       end
 
       PHC_ROW_PDE: check_data_quiet(command);

@@ -914,12 +914,12 @@ module phc_dev_selftest;
 
     device_reset();
     at(0);
-    row(PHC_ROW_MRS, 1, 'h312);
+    row(PHC_ROW_MRS, 1, mrs_addr(0));
     expect_rule("MRS with a bank", "unused field");
 
     device_reset();
     at(0);
-    row(PHC_ROW_MRS, 0, 'h1312);
+    row(PHC_ROW_MRS, 0, mrs_addr(0) | 'h1000);
     expect_rule("MRS with a high address bit", "unused field");
 
     device_reset();
@@ -1471,11 +1471,6 @@ module phc_dev_selftest;
       row(PHC_ROW_MRS, 0, i == 3 ? mrs_addr(i) ^ 'h40 : mrs_addr(i));
     end
     expect_rule("MR3 written with another value after the release", "MR value");
-
-    device_reset();
-    at(0);
-    row(PHC_ROW_MRS, 0, mrs_addr(0) | 'h1000);
-    expect_rule("MRS with row address bit 12 set", "MRS");
 
     device_reset();
     at(0);

@@ -82,7 +82,7 @@ Peak is one 512-bit R beat per cycle.
 | per-bank refresh cost on random reads, against refresh off | at most 3% | -0.0% (99.3% of peak with per-bank refresh and with refresh off) | `make test` (perf_refresh_cost) |
 | p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 65 cycles | `make test` (perf_latency) |
 | the same with all-bank refresh | reported only | 106 cycles | `make test` (perf_latency) |
-| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 163 of 163 runs pass, none is a listed known issue; 183 reset-value checks, 187 unit-testbench checks and 184 self-test checks pass | `make test` |
+| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 163 of 163 runs pass, none is a listed known issue; 183 reset-value checks, 187 unit-testbench checks and 189 self-test checks pass | `make test` |
 | refresh engine proofs: debt bound, forced-close progress, claim implies a permitted REF, no claim during the exit phase after reset release and SRX, per mode | proved | all pass, k-induction at depth 8 | `make formal` |
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
