@@ -481,7 +481,9 @@ the refresh checker's inputs and checks that PDX follows PDE by at least tPD and
 the REF follows PDX by at least tXP and the claim by at most the longest claim of the debt bound, that DEBT,
 read in the cool idle spans, stays within its bounds, and that REFAB and REFPB rise with the device models'
 counts. A configuration that raises no claim during power-down on one of the pseudo-channels fails, and so
-does a test in which no claim arrives within tPD of PDE.
+does a test in which no claim arrives within tPD of PDE. An all-bank configuration with a pull-in bound of 1
+at point 2 raised no claim within tPD of PDE over eight loads. The cause was not found, and the tests use a
+pull-in bound of 0 there.
 
 Frequency switch and power states
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -765,7 +767,7 @@ During the device reset the device model takes the table at every acknowledge, w
 counts the hold from the last completed handshake. The initialization always requests point 0, so a release
 after an acknowledge for another point is not reported by the model itself.
 
-The device model does not report an MRS outside the mode-register writes after the release and SRX, and
-checks the unused bank and address fields only for MRS. The device-model self-test drives one pseudo-channel
+The device model does not report an MRS outside the mode-register writes after the release and SRX. The
+device-model self-test drives one pseudo-channel
 and a copy of its channel-wide commands on the other, so the pair checker sees no independent second bus
 there.
