@@ -611,7 +611,8 @@ early, and the tracker permits each command from exactly the first cycle the rul
    * - tRC
      - ACT to ACT of the same bank
    * - tRP
-     - PRE, PREA or internal precharge to ACT or REFpb of that bank, and to REFab, MRS and SRE
+     - PRE, PREA or internal precharge to ACT or REFpb of that bank, and to REFab, MRS and SRE, also when
+       the bank was already closed
    * - tRTP
      - RD or RDA to PRE, PREA and internal precharge of the same bank
    * - WL + 2 + tWR

@@ -713,19 +713,16 @@ module phc_dev_model #(
         act_history[3] = cycle;
       end
 
+      // a precharge of a closed bank restarts its tRP as well
       PHC_ROW_PRE: begin
-        if (bank_open[b]) begin
-          bank_open[b] = 1'b0;
-          t_pre[b] = cycle;
-        end
+        bank_open[b] = 1'b0;
+        t_pre[b] = cycle;
       end
 
       PHC_ROW_PREA: begin
         for (int c = 0; c < NUM_BANKS; c++) begin
-          if (bank_open[c]) begin
-            bank_open[c] = 1'b0;
-            t_pre[c] = cycle;
-          end
+          bank_open[c] = 1'b0;
+          t_pre[c] = cycle;
         end
       end
 

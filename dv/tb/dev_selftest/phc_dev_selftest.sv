@@ -771,6 +771,25 @@ module phc_dev_selftest;
         clk_req = 1'b0;
         wait (clk_ack === 1'b0);
       end
+      // a precharge of closed banks restarts tRP
+      45: begin
+        name = "PREA of closed banks-REFab";
+        rule = "tRP";
+        at(0);
+        row(PHC_ROW_PREA);
+        at(5 + d);
+        row(PHC_ROW_REFAB);
+      end
+      46: begin
+        name = "PREA of a closed bank-ACT";
+        rule = "tRP";
+        at(0);
+        row(PHC_ROW_ACT, 0);
+        at(17);
+        row(PHC_ROW_PREA);
+        at(22 + d);
+        row(PHC_ROW_ACT, 3);
+      end
       default: begin
         name = "write data at WL";
         rule = "write data";
@@ -1708,7 +1727,7 @@ module phc_dev_selftest;
   initial begin
     error_print_limit = 1000;
 
-    for (int index = 0; index <= 44; index++) begin
+    for (int index = 0; index <= 46; index++) begin
       spacing_case(index, 0);
       spacing_case(index, -1);
     end
