@@ -1248,6 +1248,7 @@ module phc_tb_top;
   `include "phc_tests_drain.svh"
   `include "phc_tests_rready.svh"
   `include "phc_tests_probe.svh"
+  `include "phc_tests_probe3.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -1318,6 +1319,7 @@ module phc_tb_top;
         if (!found) drain_tests(test_name, found);
         if (!found) rready_tests(test_name, found);
         if (!found) probe_tests(test_name, found);
+        if (!found) probe3_tests(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase
