@@ -345,3 +345,27 @@ recorded here in the same form.
      - ``rready_low_writes``, ``rready_low_promoted_allbank``, ``rready_low_promoted_perbank``;
        ``cover_irf_full`` (RL of 63) with the wait-bound assertions of the scheduler checker
      - passes
+   * - D16
+     - A promoted read head issues and the read behind it, also past the age cap, becomes the head. A
+       write hit to that read's bank entered between the two. In the next cycle the write queue's
+       registered summary of older hits still belongs to the old head, so it misses that write, and the
+       new head's PRE closes the row the write needs. The same holds with the queues exchanged.
+     - medium
+     - Each queue registers the summary against the other queue's first or second entry, the second
+       when the other queue's head issues, as the head's age flag does. The choice ends at the summary
+       register, so the pick still reads registered state only.
+     - ``probe_promo_older_hit_rd`` (seed 931) and ``probe_promo_older_hit_wr`` (seed 932), which failed
+       on the earlier design; the older-hit assertions of the scheduler checker in every test
+     - passes
+   * - D17
+     - A read enters the queue for a closed bank while the refresh engine, reading busy flags of the
+       cycle before, raises an opportunistic REFpb to that bank. The read's ACT is held by tRRD_L, so the
+       scheduler has no row command, and the REFpb is granted to a bank with a queued request.
+     - medium
+     - The scheduler grants an opportunistic REF only while its bank, or any bank for REFab, has no queued
+       unit in its registered busy flags of that cycle. A withheld request stays pending and counts
+       neither as a REF nor as a pull-in. Urgent requests are granted as before, so the debt bound and
+       the forced-close bound keep their proofs.
+     - ``probe_ref_idle_queued`` (seed 933), which failed on the earlier design; the opportunistic-grant
+       assertion of the scheduler checker in every test; the refresh proofs (``make formal``)
+     - passes

@@ -412,7 +412,7 @@ Refresh
        (``make formal``)
      - ``cg_ref_debt`` (P reached with P above one)
    * - Opportunistic refresh only when the target is idle, pull-in counted
-     - ``refresh_counters_match``, ``regs_counters``
+     - ``refresh_counters_match``, ``regs_counters``, ``probe_ref_idle_queued``
      - ``cg_ref_command``
    * - Claim at max(P − 1, 1) or in continuous mode, REFWAIT, forced close, PRE or PREA then REF
      - ``ref_rowhit_hold``, ``ref_hot_max_wait``, ``insert_race``, progress proofs (``make formal``, tasks
@@ -483,6 +483,10 @@ Scheduler and read return path
    * - Promoted head takes its column or its PRE past younger hits
      - ``promoted_miss``, ``promoted_read_write_stream``
      - ``cg_sch_issue``
+   * - Promoted PRE waits for the other queue's older hits, also in the cycle after the head ahead of it
+       issues
+     - ``probe_promo_older_hit_rd``, ``probe_promo_older_hit_wr``
+     -
    * - Insert in the cycle of an RDA, ACT or PRE to its bank
      - ``insert_race``
      -
@@ -680,6 +684,12 @@ the case happened are listed here.
      - ``rready_low_writes``, ``rready_low_promoted_allbank``, ``rready_low_promoted_perbank``,
        ``cover_irf_full``
      - ``cg_rrp_event.cp_kind.irf_full_pc0``, ``irf_full_pc1``
+   * - D16
+     - ``probe_promo_older_hit_rd``, ``probe_promo_older_hit_wr``
+     -
+   * - D17
+     - ``probe_ref_idle_queued``
+     -
 
 Known weaknesses
 ----------------

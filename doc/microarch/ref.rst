@@ -57,6 +57,12 @@ the claim mask, loads the wait counter with REFWAIT and raises an urgent REF req
 already idle. Otherwise it raises an opportunistic REF request only if the target is idle and a REF is
 permitted. A pending opportunistic request becomes a claim when the debt calls for one.
 
+The engine reads the scheduler's registered busy flags and raises the request a cycle later, so a unit
+that enters the queue in the deciding cycle, or while the request is pending, is missing from the flags
+it read. The scheduler then withholds the grant, and the request stays pending until its bank is opened,
+when it is withdrawn, or until it becomes a claim. A withheld request changes neither the debt nor the
+round record, because both count only granted refreshes.
+
 While claimed, the wait counter runs down. When it expires the force mask is set, which stops column
 commands to the target in the same cycle it reaches the scheduler. A claimed target that is still open then
 gets an urgent PRE (PREA in all-bank mode), and a closed one an urgent REF. A request whose target changes

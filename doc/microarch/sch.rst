@@ -27,6 +27,16 @@ is not, or, when neither is old, by the sign of the 13-bit stamp difference. Bet
 neither counts as older, which only lets a promoted head precharge without waiting for the other one's
 hit. The count costs 7 flops in the read queue and 6 in the write queue.
 
+The per-bank summary of these older hits (``phc_sch_q_older_hit_q``) is registered for the head that the
+other queue will have in the next cycle. Each queue compares its entries with both the first and the
+second entry of the other queue, and registers the second result when the other queue's head issues
+(``phc_sch_q_head_issue``), in the same way as the head's age flag. Without that choice, a head promoted
+when the one ahead of it issues would see for one cycle the summary of the old head, which misses the hits
+that entered between the two, and its PRE could close a row that one of them still needs. The choice
+comes from the other queue's column pick and ends at the summary register, so the pick reads only
+registered state. Through the sending queue, ``phc_sch_q_head_issue`` is a path from the column inputs
+about as deep as ``phc_sch_q_col_valid`` and shorter than the paths to the column fields.
+
 An inserted entry takes its row-hit flag from the bank state after the commands of its own cycle, counting
 RDA and WRA as closing the bank and an ACT in the same cycle as opening it. Queued flags are updated one
 cycle after each row command, from the registered command, which is safe because tRCD is at least two.
@@ -48,7 +58,11 @@ cycle T and to the PHY registers, so they reach the bus at T + 1.
   oldest entry whose bank is open to another row with no queued hit. Entries of the other queue may be
   activated when no entry of the batch needs a row command.
 * Row arbitration, highest first. The frequency and power unit, urgent refresh, the scheduler, then
-  opportunistic refresh. A refresh request is granted only when the tracker allows it in that cycle.
+  opportunistic refresh. A refresh request is granted only when the tracker allows it in that cycle. An
+  opportunistic request is also withheld while its bank, or any bank for REFab, holds a queued unit in the
+  registered busy flags of that cycle (``phc_sch_bank_busy_q``). The refresh engine decides from the
+  flags of the cycle before the request, and does not check a pending request again, so a unit queued
+  after the decision is seen only here.
 
 Once the head of the current queue has waited at least the age cap, younger entries may not take a column
 command to its bank, and its PRE waits only for older hits in the other queue.

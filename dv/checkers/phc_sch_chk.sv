@@ -32,6 +32,10 @@ module phc_sch_chk (
     phc_sch_col_ba,
     phc_sch_col_row,
     phc_sch_ref_grant,
+    phc_ref_req_type,
+    phc_ref_req_bg,
+    phc_ref_req_ba,
+    phc_ref_req_urgent,
     phc_ref_claim,
     phc_ref_force,
     phc_fpu_sch_hold,
@@ -45,6 +49,8 @@ module phc_sch_chk (
     phc_sch_rq_over_q,
     phc_sch_wq_over_q,
     phc_sch_rq_head_link,
+    phc_sch_rq_older_hit_q,
+    phc_sch_wq_older_hit_q,
     phc_fpu_cfg,
     phc_fpu_tbl,
     phc_sch_wdb_rd_en,
@@ -55,13 +61,23 @@ module phc_sch_chk (
     phc_chk_wq_col_vec,
     phc_chk_wq_slot_vec,
     phc_chk_rq_head_slot,
-    phc_chk_wq_head_slot
+    phc_chk_wq_head_slot,
+    phc_chk_rq_valid_vec,
+    phc_chk_rq_bank_vec,
+    phc_chk_rq_flag_vec,
+    phc_chk_rq_ts_vec,
+    phc_chk_wq_flag_vec,
+    phc_chk_wq_ts_vec,
+    phc_chk_rq_old_count,
+    phc_chk_wq_old_count
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "phc_defs.vh"
   `include "phc_table.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer CHK_TS_W = 13;
 
   input logic clk;
   input logic rst_n;
@@ -96,6 +112,10 @@ module phc_sch_chk (
   input logic [PHC_BA_W-1:0] phc_sch_col_ba;
   input logic [PHC_ROW_W-1:0] phc_sch_col_row;
   input logic phc_sch_ref_grant;
+  input logic [PHC_ROW_TYPE_W-1:0] phc_ref_req_type;
+  input logic [PHC_BG_W-1:0] phc_ref_req_bg;
+  input logic [PHC_BA_W-1:0] phc_ref_req_ba;
+  input logic phc_ref_req_urgent;
   input logic [PHC_NUM_BANK-1:0] phc_ref_claim;
   input logic [PHC_NUM_BANK-1:0] phc_ref_force;
   input logic phc_fpu_sch_hold;
@@ -109,6 +129,8 @@ module phc_sch_chk (
   input logic phc_sch_rq_over_q;
   input logic phc_sch_wq_over_q;
   input logic phc_sch_rq_head_link;
+  input logic [PHC_NUM_BANK-1:0] phc_sch_rq_older_hit_q;
+  input logic [PHC_NUM_BANK-1:0] phc_sch_wq_older_hit_q;
   // only the scheduler fields are read here
   /* verilator lint_off UNUSEDSIGNAL */
   input logic [PHC_CFG_W-1:0] phc_fpu_cfg;
@@ -123,6 +145,14 @@ module phc_sch_chk (
   input logic [PHC_WQ_DEPTH*PHC_WSLOT_W-1:0] phc_chk_wq_slot_vec;
   input logic [PHC_RSLOT_W-1:0] phc_chk_rq_head_slot;
   input logic [PHC_WSLOT_W-1:0] phc_chk_wq_head_slot;
+  input logic [PHC_RQ_DEPTH-1:0] phc_chk_rq_valid_vec;
+  input logic [PHC_RQ_DEPTH*PHC_BANK_W-1:0] phc_chk_rq_bank_vec;
+  input logic [PHC_RQ_DEPTH-1:0] phc_chk_rq_flag_vec;
+  input logic [PHC_RQ_DEPTH*CHK_TS_W-1:0] phc_chk_rq_ts_vec;
+  input logic [PHC_WQ_DEPTH-1:0] phc_chk_wq_flag_vec;
+  input logic [PHC_WQ_DEPTH*CHK_TS_W-1:0] phc_chk_wq_ts_vec;
+  input logic [PHC_RSLOT_W:0] phc_chk_rq_old_count;
+  input logic [PHC_WSLOT_W:0] phc_chk_wq_old_count;
 
   wire [PHC_BANK_W-1:0] phc_chk_row_bank = {phc_sch_row_bg, phc_sch_row_ba};
   wire [PHC_BANK_W-1:0] phc_chk_col_bank = {phc_sch_col_bg, phc_sch_col_ba};
@@ -163,6 +193,53 @@ module phc_sch_chk (
   a_refpb_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
     phc_chk_sch_row && phc_sch_row_type == PHC_ROW_REFPB |-> phc_btt_refpb_ok[phc_chk_row_bank]);
+
+  // opportunistic refresh only to a bank with no queued unit, any bank for REFab
+  logic [PHC_NUM_BANK-1:0] phc_chk_queued;
+  always_comb begin
+    phc_chk_queued = '0;
+    for (int i = 0; i < PHC_RQ_DEPTH; i++)
+    if (phc_chk_rq_valid_vec[i])
+      phc_chk_queued[phc_chk_rq_bank_vec[i*PHC_BANK_W+:PHC_BANK_W]] = 1'b1;
+    for (int i = 0; i < PHC_WQ_DEPTH; i++)
+    if (phc_chk_wq_valid_vec[i])
+      phc_chk_queued[phc_chk_wq_bank_vec[i*PHC_BANK_W+:PHC_BANK_W]] = 1'b1;
+  end
+  a_ref_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_sch_ref_grant && !phc_ref_req_urgent |->
+      ((phc_ref_req_type == PHC_ROW_REFAB) ? (phc_chk_queued == '0) :
+      !phc_chk_queued[{phc_ref_req_bg, phc_ref_req_ba}]));
+
+  // A promoted head's summary of older hits of the other queue covers every row hit of that queue
+  // that entered before it. Checked while no entry of either queue has waited 4,096 cycles, so that
+  // the stamp difference alone orders them.
+  logic [PHC_NUM_BANK-1:0] phc_chk_wq_older_than_rd;
+  logic [PHC_NUM_BANK-1:0] phc_chk_rq_older_than_wr;
+  logic [CHK_TS_W-1:0] phc_chk_diff;
+  always_comb begin
+    phc_chk_wq_older_than_rd = '0;
+    phc_chk_rq_older_than_wr = '0;
+    for (int i = 0; i < PHC_WQ_DEPTH; i++) begin
+      phc_chk_diff = phc_chk_wq_ts_vec[i*CHK_TS_W+:CHK_TS_W] - phc_chk_rq_ts_vec[0+:CHK_TS_W];
+      if (phc_chk_wq_valid_vec[i] && phc_chk_wq_flag_vec[i] && phc_chk_diff[CHK_TS_W-1])
+        phc_chk_wq_older_than_rd[phc_chk_wq_bank_vec[i*PHC_BANK_W+:PHC_BANK_W]] = 1'b1;
+    end
+    for (int i = 0; i < PHC_RQ_DEPTH; i++) begin
+      phc_chk_diff = phc_chk_rq_ts_vec[i*CHK_TS_W+:CHK_TS_W] - phc_chk_wq_ts_vec[0+:CHK_TS_W];
+      if (phc_chk_rq_valid_vec[i] && phc_chk_rq_flag_vec[i] && phc_chk_diff[CHK_TS_W-1])
+        phc_chk_rq_older_than_wr[phc_chk_rq_bank_vec[i*PHC_BANK_W+:PHC_BANK_W]] = 1'b1;
+    end
+  end
+  wire phc_chk_none_old = phc_chk_rq_old_count == '0 && phc_chk_wq_old_count == '0;
+  a_rd_older_hits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_sch_rq_over_q && phc_chk_rq_valid_vec[0] && phc_chk_none_old |->
+      (phc_chk_wq_older_than_rd & ~phc_sch_wq_older_hit_q) == '0);
+  a_wr_older_hits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_sch_wq_over_q && phc_chk_wq_valid_vec[0] && phc_chk_none_old |->
+      (phc_chk_rq_older_than_wr & ~phc_sch_rq_older_hit_q) == '0);
 
   // write data buffer read against a delay line of slots, entered at stage WL - 2
   localparam integer CHK_SEQ_LEN = 1 << PHC_T_WL_W;
@@ -511,10 +588,18 @@ endmodule
 bind phc_sch phc_sch_chk u_phc_sch_chk (
     .*,
     .phc_chk_wq_valid_vec(u_wq.u_queue.phc_sch_q_valid_q),
-    .phc_chk_wq_bank_vec (u_wq.u_queue.phc_sch_q_bank_q),
-    .phc_chk_wq_row_vec  (u_wq.u_queue.phc_sch_q_row_q),
-    .phc_chk_wq_col_vec  (u_wq.u_queue.phc_sch_q_col_q),
-    .phc_chk_wq_slot_vec (u_wq.u_queue.phc_sch_q_slot_q),
+    .phc_chk_wq_bank_vec(u_wq.u_queue.phc_sch_q_bank_q),
+    .phc_chk_wq_row_vec(u_wq.u_queue.phc_sch_q_row_q),
+    .phc_chk_wq_col_vec(u_wq.u_queue.phc_sch_q_col_q),
+    .phc_chk_wq_slot_vec(u_wq.u_queue.phc_sch_q_slot_q),
     .phc_chk_rq_head_slot(u_rq.u_queue.phc_sch_q_slot_q[PHC_RSLOT_W-1:0]),
-    .phc_chk_wq_head_slot(u_wq.u_queue.phc_sch_q_slot_q[PHC_WSLOT_W-1:0])
+    .phc_chk_wq_head_slot(u_wq.u_queue.phc_sch_q_slot_q[PHC_WSLOT_W-1:0]),
+    .phc_chk_rq_valid_vec(u_rq.u_queue.phc_sch_q_valid_q),
+    .phc_chk_rq_bank_vec(u_rq.u_queue.phc_sch_q_bank_q),
+    .phc_chk_rq_flag_vec(u_rq.u_queue.phc_sch_q_flag_q),
+    .phc_chk_rq_ts_vec(u_rq.u_queue.phc_sch_q_ts_q),
+    .phc_chk_wq_flag_vec(u_wq.u_queue.phc_sch_q_flag_q),
+    .phc_chk_wq_ts_vec(u_wq.u_queue.phc_sch_q_ts_q),
+    .phc_chk_rq_old_count(u_rq.u_queue.phc_sch_q_old_count_q),
+    .phc_chk_wq_old_count(u_wq.u_queue.phc_sch_q_old_count_q)
 );

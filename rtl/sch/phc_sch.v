@@ -246,6 +246,12 @@ module phc_sch (
   wire [TS_W-1:0] phc_sch_wq_head_ts_q;
   wire phc_sch_rq_head_old;
   wire phc_sch_wq_head_old;
+  wire [TS_W-1:0] phc_sch_rq_second_ts_q;
+  wire [TS_W-1:0] phc_sch_wq_second_ts_q;
+  wire phc_sch_rq_second_old;
+  wire phc_sch_wq_second_old;
+  wire phc_sch_rq_head_issue;
+  wire phc_sch_wq_head_issue;
   wire phc_sch_rq_over_q;
   wire phc_sch_wq_over_q;
   wire [PHC_NUM_BANK-1:0] phc_sch_rq_older_hit_q;
@@ -334,12 +340,19 @@ module phc_sch (
     endcase
   end
 
+  // The engine decides an opportunistic refresh from busy flags two cycles old, so the grant checks
+  // this cycle's flags as well, and a refresh to a bank queued since then waits.
+  wire [PHC_NUM_BANK-1:0] phc_sch_ref_target = (phc_ref_req_type == PHC_ROW_REFAB) ?
+      {PHC_NUM_BANK{1'b1}} : (BANK_ONE << phc_sch_ref_bank);
+  wire phc_sch_ref_idle = phc_ref_req_urgent || !(|(phc_sch_bank_busy_q & phc_sch_ref_target));
+
   // row arbitration
   wire phc_sch_row_open = !phc_fpu_row_valid && !phc_fpu_sch_hold;
   wire phc_sch_ref_ready = phc_ref_req_valid && phc_sch_ref_ok;
   wire phc_sch_sel_urgent = phc_sch_row_open && phc_sch_ref_ready && phc_ref_req_urgent;
   wire phc_sch_sel_sched = phc_sch_row_open && !phc_sch_sel_urgent && phc_sch_sched_valid;
-  wire phc_sch_sel_ref = phc_sch_row_open && phc_sch_ref_ready && !phc_sch_sel_sched;
+  wire phc_sch_sel_ref = phc_sch_row_open && phc_sch_ref_ready && phc_sch_ref_idle &&
+      !phc_sch_sel_sched;
 
   reg phc_sch_row_win;
   reg [PHC_ROW_TYPE_W-1:0] phc_sch_row_win_type;
@@ -441,8 +454,11 @@ module phc_sch (
       .phc_sch_q_search_row(phc_sch_ins_row),
       .phc_sch_q_search_col(phc_sch_ins_col),
       .phc_sch_q_older_ts(phc_sch_wq_head_ts_q),
+      .phc_sch_q_second_ts(phc_sch_wq_second_ts_q),
       .phc_sch_q_other_older_hit(phc_sch_wq_older_hit_q),
       .phc_sch_q_other_old(phc_sch_wq_head_old),
+      .phc_sch_q_other_second_old(phc_sch_wq_second_old),
+      .phc_sch_q_other_head_issue(phc_sch_wq_head_issue),
       .phc_sch_q_age_cap(phc_sch_age_cap),
       .phc_sch_q_claim(phc_ref_claim),
       .phc_sch_q_force(phc_ref_force),
@@ -466,6 +482,9 @@ module phc_sch (
       .phc_sch_q_head_link(phc_sch_rq_head_link),
       .phc_sch_q_head_ts_q(phc_sch_rq_head_ts_q),
       .phc_sch_q_head_old(phc_sch_rq_head_old),
+      .phc_sch_q_second_ts_q(phc_sch_rq_second_ts_q),
+      .phc_sch_q_second_old(phc_sch_rq_second_old),
+      .phc_sch_q_head_issue(phc_sch_rq_head_issue),
       .phc_sch_q_over_q(phc_sch_rq_over_q),
       .phc_sch_q_older_hit_q(phc_sch_rq_older_hit_q),
       .phc_sch_q_search_hit(phc_sch_rq_search_hit),
@@ -509,8 +528,11 @@ module phc_sch (
       .phc_sch_q_search_row(phc_sch_ins_row),
       .phc_sch_q_search_col(phc_sch_ins_col),
       .phc_sch_q_older_ts(phc_sch_rq_head_ts_q),
+      .phc_sch_q_second_ts(phc_sch_rq_second_ts_q),
       .phc_sch_q_other_older_hit(phc_sch_rq_older_hit_q),
       .phc_sch_q_other_old(phc_sch_rq_head_old),
+      .phc_sch_q_other_second_old(phc_sch_rq_second_old),
+      .phc_sch_q_other_head_issue(phc_sch_rq_head_issue),
       .phc_sch_q_age_cap(phc_sch_age_cap),
       .phc_sch_q_claim(phc_ref_claim),
       .phc_sch_q_force(phc_ref_force),
@@ -534,6 +556,9 @@ module phc_sch (
       .phc_sch_q_head_link(phc_sch_wq_head_link),
       .phc_sch_q_head_ts_q(phc_sch_wq_head_ts_q),
       .phc_sch_q_head_old(phc_sch_wq_head_old),
+      .phc_sch_q_second_ts_q(phc_sch_wq_second_ts_q),
+      .phc_sch_q_second_old(phc_sch_wq_second_old),
+      .phc_sch_q_head_issue(phc_sch_wq_head_issue),
       .phc_sch_q_over_q(phc_sch_wq_over_q),
       .phc_sch_q_older_hit_q(phc_sch_wq_older_hit_q),
       .phc_sch_q_search_hit(phc_sch_wq_search_hit),

@@ -34,8 +34,11 @@ module phc_sch_queue #(
     phc_sch_q_search_row,
     phc_sch_q_search_col,
     phc_sch_q_older_ts,
+    phc_sch_q_second_ts,
     phc_sch_q_other_older_hit,
     phc_sch_q_other_old,
+    phc_sch_q_other_second_old,
+    phc_sch_q_other_head_issue,
     phc_sch_q_age_cap,
     phc_sch_q_claim,
     phc_sch_q_force,
@@ -59,6 +62,9 @@ module phc_sch_queue #(
     phc_sch_q_head_link,
     phc_sch_q_head_ts_q,
     phc_sch_q_head_old,
+    phc_sch_q_second_ts_q,
+    phc_sch_q_second_old,
+    phc_sch_q_head_issue,
     phc_sch_q_over_q,
     phc_sch_q_older_hit_q,
     phc_sch_q_search_hit,
@@ -115,8 +121,11 @@ module phc_sch_queue #(
   input wire [PHC_ROW_W-1:0] phc_sch_q_search_row;
   input wire [PHC_COL_W-1:0] phc_sch_q_search_col;
   input wire [TS_W-1:0] phc_sch_q_older_ts;
+  input wire [TS_W-1:0] phc_sch_q_second_ts;
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_other_older_hit;
   input wire phc_sch_q_other_old;
+  input wire phc_sch_q_other_second_old;
+  input wire phc_sch_q_other_head_issue;
   input wire [PHC_C_AGE_CAP_W-1:0] phc_sch_q_age_cap;
 
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_claim;
@@ -144,6 +153,9 @@ module phc_sch_queue #(
   output wire phc_sch_q_head_link;
   output wire [TS_W-1:0] phc_sch_q_head_ts_q;
   output wire phc_sch_q_head_old;
+  output wire [TS_W-1:0] phc_sch_q_second_ts_q;
+  output wire phc_sch_q_second_old;
+  output wire phc_sch_q_head_issue;
   output reg phc_sch_q_over_q;
   output reg [PHC_NUM_BANK-1:0] phc_sch_q_older_hit_q;
 
@@ -179,6 +191,7 @@ module phc_sch_queue #(
   wire [DEPTH-1:0] phc_sch_q_blocked;
   wire [DEPTH-1:0] phc_sch_q_match;
   wire [DEPTH-1:0] phc_sch_q_older;
+  wire [DEPTH-1:0] phc_sch_q_older_second;
   wire [DEPTH-1:0] phc_sch_q_ap;
   wire [DEPTH-1:0] phc_sch_q_old;
   wire [DEPTH-1:0] phc_sch_q_old_next;
@@ -191,6 +204,7 @@ module phc_sch_queue #(
       wire [PHC_BANK_W-1:0] phc_sch_q_ent_bank = phc_sch_q_bank_q[j*PHC_BANK_W+:PHC_BANK_W];
       wire [PHC_ROW_W-1:0] phc_sch_q_ent_row = phc_sch_q_row_q[j*PHC_ROW_W+:PHC_ROW_W];
       wire [TS_W-1:0] phc_sch_q_ent_age_diff = phc_sch_q_ts_q[j*TS_W+:TS_W] - phc_sch_q_older_ts;
+      wire [TS_W-1:0] phc_sch_q_ent_second_diff = phc_sch_q_ts_q[j*TS_W+:TS_W] - phc_sch_q_second_ts;
       wire phc_sch_q_ent_promo_block;
 
       // entries are in age order, so the old ones are the first old_count_q
@@ -256,6 +270,8 @@ module phc_sch_queue #(
       // among entries that are both old, neither counts as older
       assign phc_sch_q_older[j] = !phc_sch_q_other_old &&
           (phc_sch_q_old[j] || phc_sch_q_ent_age_diff[TS_W-1]);
+      assign phc_sch_q_older_second[j] = !phc_sch_q_other_second_old &&
+          (phc_sch_q_old[j] || phc_sch_q_ent_second_diff[TS_W-1]);
     end
   endgenerate
 
@@ -290,6 +306,7 @@ module phc_sch_queue #(
 
   // one-hot field muxes
   reg [PHC_NUM_BANK-1:0] phc_sch_q_older_hit_d;
+  reg [PHC_NUM_BANK-1:0] phc_sch_q_older_second_hit_d;
   integer i;
   always @(*) begin
     phc_sch_q_col_bank = {PHC_BANK_W{1'b0}};
@@ -304,6 +321,7 @@ module phc_sch_queue #(
     phc_sch_q_act_addr = {PHC_ROW_W{1'b0}};
     phc_sch_q_search_slot = {PHC_WSLOT_W{1'b0}};
     phc_sch_q_older_hit_d = {PHC_NUM_BANK{1'b0}};
+    phc_sch_q_older_second_hit_d = {PHC_NUM_BANK{1'b0}};
     phc_sch_q_queue_hit = {PHC_NUM_BANK{1'b0}};
     phc_sch_q_busy_d = {PHC_NUM_BANK{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
@@ -330,6 +348,9 @@ module phc_sch_queue #(
       // from the updated flags, so a promoted entry sees a hit of last cycle's ACT in time
       phc_sch_q_older_hit_d = phc_sch_q_older_hit_d |
           ({PHC_NUM_BANK{phc_sch_q_valid_q[i] & phc_sch_q_flag_upd[i] & phc_sch_q_older[i]}} &
+           phc_sch_q_bank_hot[i*PHC_NUM_BANK+:PHC_NUM_BANK]);
+      phc_sch_q_older_second_hit_d = phc_sch_q_older_second_hit_d |
+          ({PHC_NUM_BANK{phc_sch_q_valid_q[i] & phc_sch_q_flag_upd[i] & phc_sch_q_older_second[i]}} &
            phc_sch_q_bank_hot[i*PHC_NUM_BANK+:PHC_NUM_BANK]);
       phc_sch_q_queue_hit = phc_sch_q_queue_hit |
           ({PHC_NUM_BANK{phc_sch_q_valid_q[i] & phc_sch_q_flag_q[i]}} &
@@ -371,11 +392,14 @@ module phc_sch_queue #(
   assign phc_sch_q_head_link = phc_sch_q_valid_q[0] && phc_sch_q_link_q[0];
   assign phc_sch_q_head_ts_q = phc_sch_q_ts_q[0+:TS_W];
   assign phc_sch_q_head_old = phc_sch_q_old[0];
+  assign phc_sch_q_second_ts_q = phc_sch_q_ts_q[TS_W+:TS_W];
+  assign phc_sch_q_second_old = phc_sch_q_old[1];
   assign phc_sch_q_search_hit = |phc_sch_q_match;
   assign phc_sch_q_progress = |(phc_sch_q_valid_q & ~phc_sch_q_blocked);
 
   // removal shift and tail insert
   wire [DEPTH-1:0] phc_sch_q_remove_oh = phc_sch_q_col_valid ? phc_sch_q_col_oh : {DEPTH{1'b0}};
+  assign phc_sch_q_head_issue = phc_sch_q_remove_oh[0];
   reg [DEPTH-1:0] phc_sch_q_shift;
   integer t;
   always @(*) begin
@@ -448,7 +472,9 @@ module phc_sch_queue #(
       phc_sch_q_count_q <= phc_sch_q_count_d;
       phc_sch_q_old_count_q <= phc_sch_q_old_count_d;
       phc_sch_q_over_q <= phc_sch_q_remove_oh[0] ? phc_sch_q_over1 : phc_sch_q_over0;
-      phc_sch_q_older_hit_q <= phc_sch_q_older_hit_d;
+      // against the head that the other queue has in the next cycle
+      phc_sch_q_older_hit_q <= phc_sch_q_other_head_issue ? phc_sch_q_older_second_hit_d :
+          phc_sch_q_older_hit_d;
       for (e = 0; e < DEPTH; e = e + 1) begin
         if (phc_sch_q_ins_here[e]) begin
           phc_sch_q_valid_q[e] <= 1'b1;

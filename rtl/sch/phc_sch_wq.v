@@ -28,8 +28,11 @@ module phc_sch_wq (
     phc_sch_q_search_row,
     phc_sch_q_search_col,
     phc_sch_q_older_ts,
+    phc_sch_q_second_ts,
     phc_sch_q_other_older_hit,
     phc_sch_q_other_old,
+    phc_sch_q_other_second_old,
+    phc_sch_q_other_head_issue,
     phc_sch_q_age_cap,
     phc_sch_q_claim,
     phc_sch_q_force,
@@ -53,6 +56,9 @@ module phc_sch_wq (
     phc_sch_q_head_link,
     phc_sch_q_head_ts_q,
     phc_sch_q_head_old,
+    phc_sch_q_second_ts_q,
+    phc_sch_q_second_old,
+    phc_sch_q_head_issue,
     phc_sch_q_over_q,
     phc_sch_q_older_hit_q,
     phc_sch_q_search_hit,
@@ -105,8 +111,11 @@ module phc_sch_wq (
   input wire [PHC_ROW_W-1:0] phc_sch_q_search_row;
   input wire [PHC_COL_W-1:0] phc_sch_q_search_col;
   input wire [TS_W-1:0] phc_sch_q_older_ts;
+  input wire [TS_W-1:0] phc_sch_q_second_ts;
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_other_older_hit;
   input wire phc_sch_q_other_old;
+  input wire phc_sch_q_other_second_old;
+  input wire phc_sch_q_other_head_issue;
   input wire [PHC_C_AGE_CAP_W-1:0] phc_sch_q_age_cap;
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_claim;
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_force;
@@ -131,6 +140,9 @@ module phc_sch_wq (
   output wire phc_sch_q_head_link;
   output wire [TS_W-1:0] phc_sch_q_head_ts_q;
   output wire phc_sch_q_head_old;
+  output wire [TS_W-1:0] phc_sch_q_second_ts_q;
+  output wire phc_sch_q_second_old;
+  output wire phc_sch_q_head_issue;
   output wire phc_sch_q_over_q;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_older_hit_q;
   output wire phc_sch_q_search_hit;
@@ -178,8 +190,11 @@ module phc_sch_wq (
       .phc_sch_q_search_row(phc_sch_q_search_row),
       .phc_sch_q_search_col(phc_sch_q_search_col),
       .phc_sch_q_older_ts(phc_sch_q_older_ts),
+      .phc_sch_q_second_ts(phc_sch_q_second_ts),
       .phc_sch_q_other_older_hit(phc_sch_q_other_older_hit),
       .phc_sch_q_other_old(phc_sch_q_other_old),
+      .phc_sch_q_other_second_old(phc_sch_q_other_second_old),
+      .phc_sch_q_other_head_issue(phc_sch_q_other_head_issue),
       .phc_sch_q_age_cap(phc_sch_q_age_cap),
       .phc_sch_q_claim(phc_sch_q_claim),
       .phc_sch_q_force(phc_sch_q_force),
@@ -203,6 +218,9 @@ module phc_sch_wq (
       .phc_sch_q_head_link(phc_sch_q_head_link),
       .phc_sch_q_head_ts_q(phc_sch_q_head_ts_q),
       .phc_sch_q_head_old(phc_sch_q_head_old),
+      .phc_sch_q_second_ts_q(phc_sch_q_second_ts_q),
+      .phc_sch_q_second_old(phc_sch_q_second_old),
+      .phc_sch_q_head_issue(phc_sch_q_head_issue),
       .phc_sch_q_over_q(phc_sch_q_over_q),
       .phc_sch_q_older_hit_q(phc_sch_q_older_hit_q),
       .phc_sch_q_search_hit(phc_sch_q_search_hit),
