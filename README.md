@@ -151,4 +151,7 @@ while layout is incomplete.
 - `pd_after_access` reaches the write-to-PDE spacing exactly but the read-to-PDE spacing only with four cycles to spare, because the idle condition waits for the issued-read FIFOs to empty.
 - A read DECERR and a write DECERR in the same cycle give one DECERR pulse, and the sticky ERR bit still shows it (Interface specification, Control and status).
 - Software must change the address mapping only with no AXI traffic outstanding, because bursts cut by a switch can still be in the front end at the load (Interface specification, Address mapping).
+- The refresh engine requests the forced close one cycle after column commands stop, so a close whose precharge timing is already met comes one cycle after the earliest cycle that "as soon as timing allows" names (Interface specification, Opportunistic refresh and claims). The debt bound still holds, and no test measures this cycle.
+- A PHY read beat that arrives while reads are outstanding but was never requested is paired with the next issued read, so the data of later reads shifts and no error flag is set. The specification defines only a beat with no read outstanding (Errors).
+- In `pd_claim_point2` an all-bank configuration with a pull-in bound of 1 raised no claim within tPD of PDE over eight loads, for a reason not found, so the test uses a pull-in bound of 0 there (Verification plan, Refresh).
 - The device model reports random PHY values in the first cycle of simulation, before the reset reaches the flops, and the testbench clears that log before the test starts.
