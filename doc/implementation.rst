@@ -395,8 +395,18 @@ pass of detailed routing, more than the first run, and had not finished when the
 window probes left out the ports, which now crowd the top and bottom edges, so the pin placement is the
 next suspect.
 
-The two scheduler queues and the scheduler have not been laid out, and their timing comes from
-``make synth`` only.
+The write queue's first run, on the RTL before the scheduler's older-hit fix, had 25,171 cells after global
+routing in a 94 µm square die at 37% utilization (3,085 µm²). Its worst setup slack after global routing was
+−20.6 ps at the slow corner, on 26 endpoints. Every failing path runs from the column readiness inputs
+through the age-ordered pick to a pick output (``phc_sch_q_col_ap``, ``phc_sch_q_col_row`` and
+``phc_sch_q_busy_d``). Each port takes 900 ps of the period, so a path from an input to an output has
+1,150 ps inside the queue, and the pick takes about 1,225 ps. In the scheduler the readiness comes from
+tracker registers through two gates, and the pick outputs reach the scheduler's registers through a short
+mux, so ``make synth`` times the same logic with more than 500 ps of slack. The fix in the RTL is a
+registered pick, which adds a cycle to every column decision and has not been made. The run was stopped in
+its first detailed-routing iteration by the kernel, which ran out of memory with the run at 9 GB beside an
+8.4 GB gate-level build, so it has no routed figures. The read queue's run was stopped by hand after
+synthesis, and the scheduler has not been run, so their timing comes from ``make synth`` only.
 
 Hold repair added 2,641 hold buffers after clock tree synthesis in the front end's third run. In the runs
 on the current RTL it added 124 in the refresh engine, 923 in the power unit, 1,202 in the register file and
