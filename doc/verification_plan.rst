@@ -167,7 +167,6 @@ The excluded bins are those that the interface specification or AXI4 rules out:
   and the address sequence of an illegal WRAP is unspecified, so the reference memory cannot check one.
 * Power-down never ends through work in the front end or queues alone, because that work arrives through a
   valid at the port, which ends power-down first.
-* SRX never follows SRE by exactly tCKESR, because the clock-change handshake starts only after tCKESR.
 * A read is never exactly RL + 2 before PDE or SRE, because both wait for the issued-read FIFOs to empty.
 * A switch drain resumes only when a tick counted in the second cycle of the held condition takes the debt to
   one, because the frozen front end and the empty queues cannot change. Ticks are a period apart, so a
