@@ -467,6 +467,21 @@ Refresh
    * - Counters REFAB, REFPB, FORCE, PULLIN, CONT and their clear
      - ``regs_counters``, ``refresh_counters_match``
      -
+   * - Opportunistic REF withheld while its target has a queued request whose ACT waits (tRC, tFAW, tRRD
+       or the other batch), the claim then served within the debt bound, idle candidates still refreshed
+       in idle-first order, power-down and a switch drain reached from a withheld REF, P, pull-in and
+       continuous thresholds at their limits
+     - ``probe4_withheld_rc_order0``, ``probe4_withheld_rc_order1``, ``probe4_withheld_faw_order1``,
+       ``probe4_withheld_faw_reads_order1``, ``probe4_withheld_rrd_order0``, ``probe4_withheld_batch_order1``,
+       ``probe4_allbank_busy``,
+       ``probe4_pending_pd``, ``probe4_pending_drain``, ``probe4_limits``
+     -
+
+The withheld tests judge the refresh engine from the ports alone. A bank counts as queued over a span
+only if the port tracking shows a unit surely in its queue throughout, and a REF to such a bank must come
+with the polled DEBT, plus the ticks that can fall between the poll and the REF, at the claim level or with
+continuous mode possibly on. Each test counts the DEBT samples in which a REF was permitted, the debt was
+below the claim level and the target was queued and closed, and fails if there are none.
 
 With the reset configuration no claim is raised during power-down, because the debt reaches one, which ends
 power-down, long before the claim level of 7. The tests ``pd_claim_point0``, ``pd_claim_point1`` and

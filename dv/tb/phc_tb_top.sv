@@ -1281,6 +1281,7 @@ module phc_tb_top;
   `include "phc_tests_probe.svh"
   `include "phc_tests_probe2.svh"
   `include "phc_tests_probe3.svh"
+  `include "phc_tests_probe4.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -1353,6 +1354,7 @@ module phc_tb_top;
         if (!found) probe_tests(test_name, found);
         if (!found) probe2_tests(test_name, found);
         if (!found) probe3_tests(test_name, found);
+        if (!found) probe4_tests(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase

@@ -1,0 +1,560 @@
+  // opportunistic refresh held back by a queued bank whose ACT waits
+
+  localparam int PROBE4_HOLD_RC = 0;
+  localparam int PROBE4_HOLD_FAW = 1;
+  localparam int PROBE4_HOLD_RRD = 2;
+  localparam int PROBE4_HOLD_BATCH = 3;
+  localparam int PROBE4_HOLD_FAW_READS = 4;
+  localparam longint PROBE4_WINDOW = 16;
+  localparam longint PROBE4_QUIET = 64;
+  localparam int PROBE4_POLL_GAP = 4;
+
+  typedef struct {
+    int pc;
+    int bank;
+    bit write;
+    int depth;
+    int gap;
+  } probe4_stream_t;
+
+  bit probe4_stop;
+  int probe4_streams;
+  int probe4_row_base;
+
+  // column commands per bank of PC0, seen on the bus
+  int probe4_columns[16];
+  int probe4_outstanding[16];
+
+  // Row misses to one bank, each unit on another row so that every one needs its own ACT. A write
+  // is surely in its queue from its B handshake, so the busy bank takes writes, and its stream
+  // keeps depth units between the handshake and their column command. With a gap the bank also
+  // rests between units.
+  task automatic probe4_stream(probe4_stream_t s);
+    phc_axi_burst live[$];
+    int row = probe4_row_base + 64 * s.bank;
+    int sent = 0;
+    int columns = probe4_columns[s.bank];
+    probe4_streams++;
+    while (!probe4_stop) begin
+      int outstanding;
+      while (live.size() != 0 && live[0].done) void'(live.pop_front());
+      outstanding = s.write ? sent - (probe4_columns[s.bank] - columns) : live.size();
+      probe4_outstanding[s.bank] = outstanding;
+      if (outstanding < s.depth) begin
+        phc_axi_burst burst = unit_burst(s.write, 8'(32 + s.bank + (s.write ? 16 : 0)),
+                                         bank_addr(1'b0, s.pc, s.bank, row, $urandom_range(15)));
+        row = (row + 1) % 32768;
+        queue_burst(burst);
+        live.push_back(burst);
+        sent++;
+        if (s.gap != 0) repeat ($urandom_range(s.gap)) @(posedge clk);
+      end
+      @(posedge clk);
+    end
+    probe4_streams--;
+  endtask
+
+  task automatic probe4_start(probe4_stream_t list[$]);
+    probe4_stop = 1'b0;
+    foreach (list[i]) begin
+      automatic probe4_stream_t s = list[i];
+      fork
+        probe4_stream(s);
+      join_none
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic probe4_end();
+    probe4_stop = 1'b1;
+    while (probe4_streams != 0) @(posedge clk);
+    wait_idle();
+  endtask
+
+  function automatic probe4_stream_t probe4_make(int pc, int bank, bit write, int depth,
+                                                 int gap = 0);
+    probe4_stream_t s;
+    s.gap = gap;
+    s.pc = pc;
+    s.bank = bank;
+    s.write = write;
+    s.depth = depth;
+    return s;
+  endfunction
+
+  // surely holding a queued unit over the window, and never open in it
+  function automatic bit probe4_queued(int pc, int bank, longint from, longint to);
+    longint reach = from - 1;
+    bit moved = 1'b1;
+    foreach (track_span[pc][bank][i])
+    if (track_span[pc][bank][i].start <= to && track_span[pc][bank][i].maybe_end >= from) return 1'b0;
+    while (moved && reach < to) begin
+      moved = 1'b0;
+      foreach (track_bank_unit[pc][bank][i]) begin
+        track_unit_t u = track_unit[track_bank_unit[pc][bank][i]];
+        if (u.insert_by <= reach + 1 && u.issue - 1 > reach) begin
+          reach = u.issue - 1;
+          moved = 1'b1;
+        end
+      end
+    end
+    return reach >= to;
+  endfunction
+
+  // surely holding a queued unit over the window, open or not
+  function automatic bit probe4_has_unit(int pc, int bank, longint from, longint to);
+    foreach (track_bank_unit[pc][bank][i]) begin
+      track_unit_t u = track_unit[track_bank_unit[pc][bank][i]];
+      if (u.insert_by <= from && u.issue - 1 >= to) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void probe4_dump(string label, int pc, longint from, longint to);
+    foreach (sched_log[i])
+    if (sched_log[i].pc == pc && sched_log[i].cycle >= from && sched_log[i].cycle <= to)
+      $display("%s: [%0d] %s bank %0d", label, sched_log[i].cycle, sched_log[i].kind >= SCHED_COL ?
+               $sformatf("column %0d", sched_log[i].kind - SCHED_COL) : $sformatf("row %0d", sched_log[i].kind),
+               sched_log[i].bank);
+  endfunction
+
+  function automatic bit probe4_is_ref(sched_event_t e, int pc);
+    return e.pc == pc && (e.kind == int'(PHC_ROW_REFPB) || e.kind == int'(PHC_ROW_REFAB));
+  endfunction
+
+  typedef struct {
+    int withheld;
+    int claims_queued;
+    int refs;
+    int longest_claim;
+  } probe4_result_t;
+
+  // Every REF is checked against the debt samples: a REF to a bank that is surely queued (any bank
+  // for REFab) must be claimed, so the debt must reach max(P - 1, 1) by then or continuous mode
+  // may be on. In idle-first order an idle candidate must be refreshed when the row bus is quiet,
+  // the REF permitted and the debt below the claim level. The withheld samples are those with a
+  // REF permitted, the debt below the claim level and the target surely queued and closed.
+  function automatic probe4_result_t probe4_analyse(string label, int pc, int mode, int order,
+                                                    int post, int pull, int cont_enable,
+                                                    int cont_on, int cont_off);
+    phc_dev_pkg::phc_timing_t t = sched_table();
+    probe4_result_t r = '{0, 0, 0, 0};
+    int claim_level = (post - 1 > 1) ? post - 1 : 1;
+    bit all_bank = mode == int'(PHC_REF_ALL_BANK);
+    int half = ((all_bank ? t.refi_ab : t.refi_pb) - 1) >> 1;
+    bit cont_maybe = 1'b0;
+    bit cont_maybe_at[$];
+    longint ref_at[$];
+    int ref_bank[$];
+    int round_after[$];
+    longint row_at[$];
+    bit synced = 1'b0;
+    bit [15:0] done = 16'h0;
+    int round;
+    int next_ref = 0;
+    int next_row = 0;
+    int last_sample = -1;
+    longint claim_from = SCHED_NONE;
+    int skipped = 0;
+    int judged = 0;
+    int opportunistic_queued = 0;
+
+    // refresh commands, round record after each, row commands
+    foreach (sched_log[i]) begin
+      sched_event_t e = sched_log[i];
+      if (e.pc != pc || e.kind >= SCHED_COL) continue;
+      row_at.push_back(e.cycle);
+      if (!probe4_is_ref(e, pc)) continue;
+      if (e.kind == int'(PHC_ROW_REFPB)) begin
+        round = probe4_round_after(e.cycle);
+        synced = pc == 0 && round >= 0;
+        if (synced) done = 16'(round);
+      end
+      ref_at.push_back(e.cycle);
+      ref_bank.push_back(e.bank);
+      round_after.push_back(synced ? int'(done) : -1);
+    end
+    foreach (sched_debts[i]) begin
+      int debt = sched_debt(sched_debts[i], pc);
+      if (cont_enable != 0 && debt >= cont_on - 1) cont_maybe = 1'b1;
+      if (debt <= cont_off) cont_maybe = 1'b0;
+      cont_maybe_at.push_back(cont_maybe);
+    end
+
+    // every REF against the last sample before it
+    foreach (ref_at[k]) begin
+      bit queued = 1'b0;
+      r.refs++;
+      while (last_sample + 1 < sched_debts.size() && sched_debts[last_sample+1].cycle < ref_at[k] - 2)
+        last_sample++;
+      if (all_bank) begin
+        for (int b = 0; b < 16; b++) if (probe4_has_unit(pc, b, ref_at[k] - 4, ref_at[k])) queued = 1'b1;
+      end else queued = probe4_has_unit(pc, ref_bank[k], ref_at[k] - 4, ref_at[k]);
+      if (!queued || last_sample < 0 || ref_at[k] - sched_debts[last_sample].cycle > 40) continue;
+      begin
+        int debt = sched_debt(sched_debts[last_sample], pc);
+        int ticks = 1 + int'((ref_at[k] - sched_debts[last_sample].cycle + 4) / longint'(half));
+        if (debt + ticks < claim_level && !cont_maybe_at[last_sample]) begin
+          opportunistic_queued++;
+          if (opportunistic_queued <= 4)
+            $display("%s: [%0d] %s of PC%0d bank %0d with a queued request, debt %0d at %0d",
+                     label, ref_at[k], all_bank ? "REFab" : "REFpb", pc, ref_bank[k], debt,
+                     sched_debts[last_sample].cycle);
+        end else r.claims_queued++;
+      end
+    end
+    check(opportunistic_queued == 0, $sformatf(
+          "%s: %0d REF of PC%0d to a queued bank below the claim level", label,
+          opportunistic_queued, pc));
+
+    // samples, with the REF and row command pointers moving along
+    foreach (sched_debts[i]) begin
+      longint at = sched_debts[i].cycle;
+      int debt = sched_debt(sched_debts[i], pc);
+      bit permitted = debt > -pull && i > 0 && sched_debt(sched_debts[i-1], pc) > -pull;
+      bit below = debt + 1 < claim_level && !cont_maybe_at[i];
+      longint last_ref = SCHED_NONE;
+      longint last_row = SCHED_NONE;
+      int lowest = -1;
+      int lowest_idle = -1;
+
+      while (next_ref < ref_at.size() && ref_at[next_ref] <= at) next_ref++;
+      while (next_row < row_at.size() && row_at[next_row] <= at) next_row++;
+      round = -1;
+      if (next_ref > 0) begin
+        last_ref = ref_at[next_ref-1];
+        round = round_after[next_ref-1];
+      end
+      if (next_row > 0) last_row = row_at[next_row-1];
+
+      // claim wait, from the first sample at the claim level to the next REF
+      if (claim_from != SCHED_NONE && last_ref > claim_from) begin
+        int waited = int'(last_ref - claim_from);
+        if (waited > r.longest_claim) r.longest_claim = waited;
+        claim_from = SCHED_NONE;
+        if (debt >= claim_level) claim_from = last_ref;
+      end
+      if (debt >= claim_level && claim_from == SCHED_NONE) claim_from = at;
+
+      if (last_ref >= at - PROBE4_WINDOW || !permitted || !below) continue;
+      if (all_bank) begin
+        for (int b = 0; b < 16; b++)
+        if (probe4_has_unit(pc, b, at - PROBE4_WINDOW, at)) lowest = b;
+        if (lowest >= 0) r.withheld++;
+        continue;
+      end
+
+      if (round < 0) continue;
+      for (int b = 15; b >= 0; b--) begin
+        if (round[b]) continue;
+        lowest = b;
+        if (order == 1 && track_idle(pc, b, at - PROBE4_WINDOW, at)) lowest_idle = b;
+      end
+      if (lowest_idle < 0 && lowest >= 0 && probe4_queued(pc, lowest, at - PROBE4_WINDOW, at))
+        r.withheld++;
+
+      // idle-first order: an idle candidate waits through a quiet row bus
+      if (order == 1 && last_row < at - PROBE4_QUIET) begin
+        bit all_permitted = 1'b1;
+        for (int k = i; k >= 0 && sched_debts[k].cycle >= at - PROBE4_QUIET; k--)
+        if (sched_debt(sched_debts[k], pc) <= -pull || sched_debt(sched_debts[k], pc) + 1 >= claim_level ||
+            cont_maybe_at[k])
+          all_permitted = 1'b0;
+        if (all_permitted) judged++;
+        if (all_permitted)
+          for (int b = 0; b < 16; b++)
+          if (!round[b] && track_idle(pc, b, at - PROBE4_QUIET, at)) begin
+            skipped++;
+            if (skipped <= 4)
+              $display("%s: [%0d] PC%0d bank %0d idle and due in the round %h, no REFpb in %0d quiet cycles, debt %0d",
+                       label, at, pc, b, round, PROBE4_QUIET, debt);
+            if (skipped == 1) probe4_dump(label, pc, at - 240, at);
+            break;
+          end
+      end
+    end
+    if (order == 1 && !all_bank)
+      $display("%s: %0d quiet samples judged on the idle-first rule, %0d with an idle candidate left",
+               label, judged, skipped);
+    check(skipped == 0, $sformatf(
+          "%s: %0d samples with an idle candidate of PC%0d left unrefreshed on a quiet row bus",
+          label, skipped, pc));
+    if (claim_from != SCHED_NONE && sched_debts.size() != 0) begin
+      int waited = int'(sched_debts[sched_debts.size()-1].cycle - claim_from);
+      if (waited > r.longest_claim) r.longest_claim = waited;
+    end
+    check(r.longest_claim < half, $sformatf(
+          "%s: a claim of PC%0d waited %0d cycles for its REF, half interval %0d", label, pc,
+          r.longest_claim, half));
+    return r;
+  endfunction
+
+  task automatic probe4_table(int hold);
+    phc_dev_pkg::phc_timing_t t = phc_dev_pkg::reset_table(int'(point));
+    case (hold)
+      PROBE4_HOLD_RC: t.rc = 200;
+      PROBE4_HOLD_FAW, PROBE4_HOLD_FAW_READS: t.faw = 160;
+      PROBE4_HOLD_RRD: t.rrd_l = 120;
+      default: ;
+    endcase
+    program_table(int'(point), t);
+  endtask
+
+  // busy banks for one hold: the withheld bank first
+  function automatic void probe4_busy(int hold, int bank, ref probe4_stream_t list[$]);
+    list.delete();
+    if (hold == PROBE4_HOLD_FAW_READS) begin
+      list.push_back(probe4_make(0, bank, 1'b1, 2));
+      for (int g = 1; g < 4; g++) list.push_back(probe4_make(0, (bank + 4 * g + 1) % 16, 1'b0, 2));
+      return;
+    end
+    case (hold)
+      PROBE4_HOLD_RC: list.push_back(probe4_make(0, bank, 1'b1, 2, 120));
+      PROBE4_HOLD_FAW: begin
+        list.push_back(probe4_make(0, bank, 1'b1, 2));
+        for (int g = 1; g < 4; g++) list.push_back(probe4_make(0, (bank + 4 * g + 1) % 16, 1'b1, 2));
+      end
+      PROBE4_HOLD_RRD: begin
+        list.push_back(probe4_make(0, bank, 1'b1, 2));
+        list.push_back(probe4_make(0, (bank / 4) * 4 + (bank + 1) % 4, 1'b1, 2));
+      end
+      default: begin
+        list.push_back(probe4_make(0, bank, 1'b1, 2));
+        for (int g = 1; g < 4; g++) list.push_back(probe4_make(0, (bank + 4 * g) % 16, 1'b0, 3));
+      end
+    endcase
+  endfunction
+
+  task automatic probe4_config(int mode, int order, int post, int pull, int cont_enable, int cont_on,
+                               int cont_off, bit pd_enable, int pd_idle);
+    set_refresh(mode, order, post, pull, cont_enable, cont_on, cont_off);
+    apb_write(PHC_R_PD, 32'(pd_enable) | 32'(pd_idle) << 16);
+    load_refresh(mode, post);
+    check_rules("probe4", mode, post, pull, pd_enable, cont_enable, cont_on, cont_off);
+  endtask
+
+  // the traffic runs from an idle port, so the port tracking knows every queued unit
+  task automatic probe4_phase(string label, int mode, int order, int post, int pull,
+                              int cont_enable, int cont_on, int cont_off, probe4_stream_t list[$],
+                              int cycles, int min_withheld);
+    probe4_result_t r;
+    bit [31:0] start_count[2][5];
+    bit [31:0] end_count[2][5];
+    wait_idle();
+    sched_counters(start_count);
+    sched_log.delete();
+    sched_log_on = 1'b1;
+    track_begin();
+    sched_poll_start(PROBE4_POLL_GAP);
+    probe4_start(list);
+    repeat (cycles) @(posedge clk);
+    probe4_end();
+    sched_poll_end();
+    track_drain(5000);
+    track_finish(sched_table());
+    sched_log_on = 1'b0;
+    sched_counters(end_count);
+    sched_debt_bounds(label, post, pull);
+    r = probe4_analyse(label, 0, mode, order, post, pull, cont_enable, cont_on, cont_off);
+    $display("%s: %0d REF on PC0, %0d claimed with the bank queued, %0d withheld samples, longest claim wait %0d, FORCE %0d, PULLIN %0d, CONT %0d",
+             label, r.refs, r.claims_queued, r.withheld, r.longest_claim,
+             end_count[0][2] - start_count[0][2], end_count[0][3] - start_count[0][3], end_count[0][4] - start_count[0][4]);
+    check(r.withheld >= min_withheld, $sformatf(
+          "%s: %0d withheld samples, the stimulus never held a REF back", label, r.withheld));
+    check(r.claims_queued > 0, $sformatf("%s: no claim reached a queued bank", label));
+  endtask
+
+  task automatic probe4_withheld(int hold, int order);
+    string names[5] = '{"rc", "faw", "rrd", "batch", "faw_reads"};
+    string label = $sformatf("probe4_withheld_%s_order%0d", names[hold], order);
+    probe4_stream_t list[$];
+    int bank = $urandom_range(1, 14);
+    probe4_row_base = $urandom_range(1000, 20000);
+    backpressure(0, 100);
+    probe4_table(hold);
+    if (hold == PROBE4_HOLD_BATCH) begin
+      apb_write(PHC_R_SCH_WM, 32'd32 | 32'd30 << 8 | 32'd8 << 16);
+      apb_write(PHC_R_SCH_AGE, 32'd4000);
+    end
+    probe4_config(int'(PHC_REF_PER_BANK), order, 8, 4, 0, 6, 1, 1'b0, 64);
+    probe4_busy(hold, bank, list);
+    $display("%s: withheld bank %0d, %0d streams", label, bank, list.size());
+    probe4_phase(label, int'(PHC_REF_PER_BANK), order, 8, 4, 0, 6, 1, list, 30000, 10);
+  endtask
+
+  // all-bank mode, three banks with long tRC row misses keep the queue busy
+  task automatic probe4_allbank_busy();
+    probe4_stream_t list[$];
+    int bank = $urandom_range(0, 12);
+    probe4_row_base = $urandom_range(1000, 20000);
+    backpressure(0, 100);
+    probe4_table(PROBE4_HOLD_RC);
+    probe4_config(int'(PHC_REF_ALL_BANK), 1, 8, 4, 0, 6, 1, 1'b0, 64);
+    for (int k = 0; k < 3; k++) list.push_back(probe4_make(0, bank + k, 1'b1, 2));
+    probe4_phase("probe4_allbank_busy", int'(PHC_REF_ALL_BANK), 1, 8, 4, 0, 6, 1, list, 80000, 10);
+  endtask
+
+  // continuous mode and pull-in with their thresholds at the register limits
+  task automatic probe4_limits();
+    probe4_stream_t list[$];
+    int bank = $urandom_range(1, 14);
+    probe4_row_base = $urandom_range(1000, 20000);
+    backpressure(0, 100);
+    probe4_table(PROBE4_HOLD_RC);
+    list.push_back(probe4_make(0, bank, 1'b1, 2));
+
+    probe4_config(int'(PHC_REF_PER_BANK), 0, 8, 5, 1, 8, -5, 1'b0, 64);
+    probe4_phase("probe4_limits_pb_p8", int'(PHC_REF_PER_BANK), 0, 8, 5, 1, 8, -5, list, 20000, 10);
+    probe4_config(int'(PHC_REF_PER_BANK), 1, 1, 8, 1, 1, -8, 1'b0, 64);
+    probe4_phase("probe4_limits_pb_p1", int'(PHC_REF_PER_BANK), 1, 1, 8, 1, 1, -8, list, 20000, 1);
+    list.push_back(probe4_make(0, (bank + 5) % 16, 1'b1, 2));
+    probe4_config(int'(PHC_REF_ALL_BANK), 0, 8, 8, 1, 8, -8, 1'b0, 64);
+    probe4_phase("probe4_limits_ab", int'(PHC_REF_ALL_BANK), 0, 8, 8, 1, 8, -8, list, 60000, 10);
+  endtask
+
+  // Live port view of PC0: the refresh order for stimulus timing, and the round record of every
+  // REFpb from reset, which starts each round empty.
+  int probe4_last_refpb;
+  longint probe4_last_act[16];
+  int probe4_pde_count;
+  int probe4_sre_count;
+  longint probe4_sre_at;
+  bit [15:0] probe4_done;
+  int probe4_round_at[longint];
+  longint probe4_ctrl_at;
+  bit probe4_freeze_watch;
+  int probe4_frozen_handshakes;
+
+  always @(posedge clk) begin
+    int bank;
+    bank = int'({row_bg[1:0], row_ba[1:0]});
+    if (rst_n !== 1'b1) probe4_done = 16'h0;
+    else if (dev_reset_n === 1'b1 && row_valid[0] === 1'b1) begin
+      if (row_type[3:0] == PHC_ROW_REFPB) begin
+        probe4_last_refpb = bank;
+        probe4_done[bank] = 1'b1;
+        if (probe4_done == 16'hffff) probe4_done = 16'h0;
+        probe4_round_at[cycle_count] = int'(probe4_done);
+      end
+      if (row_type[3:0] == PHC_ROW_ACT) probe4_last_act[bank] = cycle_count;
+      if (row_type[3:0] == PHC_ROW_PDE) probe4_pde_count++;
+      if (row_type[3:0] == PHC_ROW_SRE) begin
+        probe4_sre_count++;
+        probe4_sre_at = cycle_count;
+      end
+    end
+    if (rst_n === 1'b1 && apb.psel && apb.penable && apb.pready && apb.pwrite && apb.paddr == PHC_R_CTRL)
+      probe4_ctrl_at = cycle_count;
+
+    // handshakes from the third cycle after the CTRL access until SRE
+    if (probe4_freeze_watch && cycle_count >= probe4_ctrl_at + 3 &&
+        ((axi.awvalid && axi.awready) || (axi.wvalid && axi.wready) || (axi.arvalid && axi.arready)))
+      probe4_frozen_handshakes++;
+    if (dev_reset_n === 1'b1 && col_valid[0] === 1'b1) probe4_columns[int'({col_bg[1:0], col_ba[1:0]})]++;
+  end
+
+  // the round record after a REFpb, from the live view, whose cycle count may lag by one
+  function automatic int probe4_round_after(longint at);
+    for (longint c = at - 1; c <= at + 1; c++) if (probe4_round_at.exists(c)) return probe4_round_at[c];
+    return -1;
+  endfunction
+
+  // Per-bank fixed order with the tRC hold. Each trial waits until the REFpb before the busy bank
+  // has issued with a unit to that bank outstanding and its last ACT older than 40 cycles, so the
+  // busy bank is the target and its REF is withheld. Then either the traffic stops and
+  // power-down must follow once the block is idle (Frequency switch and power states, Idle
+  // power-down), or a switch to the active point is started and its drain must complete.
+  task automatic probe4_pending(bit switch_drain);
+    string label = switch_drain ? "probe4_pending_drain" : "probe4_pending_pd";
+    phc_dev_pkg::phc_timing_t t;
+    probe4_stream_t list[$];
+    int bank = $urandom_range(1, 14);
+    int pd_idle = 8;
+    int hits = 0;
+    int longest = 0;
+    int bound;
+    probe4_row_base = $urandom_range(1000, 20000);
+    probe4_last_refpb = -1;
+    backpressure(0, 100);
+    probe4_table(PROBE4_HOLD_RC);
+    probe4_config(int'(PHC_REF_PER_BANK), 0, 8, 4, 0, 6, 1, !switch_drain, pd_idle);
+    t = sched_table();
+    bound = 9 * (t.refi_pb - 1) + pd_idle + t.pd + 200;
+    list.push_back(probe4_make(0, bank, 1'b1, 2));
+    for (int trial = 0; trial < 12; trial++) begin
+      longint stop_at;
+      longint waited;
+      bit withheld;
+      int seen;
+      probe4_start(list);
+      repeat ($urandom_range(200, 600)) @(posedge clk);
+      waited = 0;
+      while (waited < 4000 && !(probe4_last_refpb == (bank + 15) % 16 &&
+                                cycle_count - probe4_last_act[bank] > 40 && probe4_outstanding[bank] != 0)) begin
+        @(posedge clk);
+        waited++;
+      end
+      withheld = waited < 4000;
+      if (withheld) hits++;
+      stop_at = cycle_count;
+      if (switch_drain) begin
+        bit [31:0] debt;
+        int seen_sre = probe4_sre_count;
+        apb_read(PHC_R_DEBT, debt);
+        sched_log.delete();
+        sched_log_on = 1'b1;
+        stop_at = cycle_count;
+        probe4_ctrl_at = 64'h3fff_ffff_ffff_ffff;
+        probe4_frozen_handshakes = 0;
+        probe4_freeze_watch = 1'b1;
+        fork
+          begin
+            while (probe4_sre_count == seen_sre && cycle_count - stop_at < SWITCH_TIMEOUT) @(posedge clk);
+            probe4_freeze_watch = 1'b0;
+          end
+        join_none
+        switch_point(int'(point));
+        sched_log_on = 1'b0;
+        check(probe4_frozen_handshakes == 0, $sformatf(
+              "%s trial %0d: %0d AXI handshakes between the third cycle after the CTRL access and SRE",
+              label, trial, probe4_frozen_handshakes));
+        if (trial == 0 || trial == 11) probe4_dump(label, 0, stop_at, probe4_sre_at);
+        if (int'(cycle_count - stop_at) > longest) longest = int'(cycle_count - stop_at);
+        $display("%s trial %0d: withheld %0d, DEBT %h, %0d handshakes in the freeze, SRE %0d cycles after the CTRL write, switch done after %0d",
+                 label, trial, withheld, debt, probe4_frozen_handshakes, probe4_sre_count != seen_sre ? probe4_sre_at - stop_at : -1,
+                 cycle_count - stop_at);
+        probe4_end();
+      end else begin
+        probe4_end();
+        seen = probe4_pde_count;
+        stop_at = cycle_count;
+        while (probe4_pde_count == seen && cycle_count - stop_at < 64'(bound)) @(posedge clk);
+        if (int'(cycle_count - stop_at) > longest) longest = int'(cycle_count - stop_at);
+        $display("%s trial %0d: withheld %0d, PDE %0d cycles after the last beat", label, trial,
+                 withheld, cycle_count - stop_at);
+        check(probe4_pde_count != seen, $sformatf(
+              "%s trial %0d: no PDE within %0d cycles of an idle port", label, trial, bound));
+        repeat ($urandom_range(50, 300)) @(posedge clk);
+      end
+    end
+    $display("%s: %0d of 12 trials started from a withheld REFpb of bank %0d, longest wait %0d", label,
+             hits, bank, longest);
+    check(hits > 0, $sformatf("%s: no trial reached a withheld REFpb", label));
+  endtask
+
+  task automatic probe4_tests(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "probe4_withheld_rc_order0": probe4_withheld(PROBE4_HOLD_RC, 0);
+      "probe4_withheld_rc_order1": probe4_withheld(PROBE4_HOLD_RC, 1);
+      "probe4_withheld_faw_order1": probe4_withheld(PROBE4_HOLD_FAW, 1);
+      "probe4_withheld_faw_reads_order1": probe4_withheld(PROBE4_HOLD_FAW_READS, 1);
+      "probe4_withheld_rrd_order0": probe4_withheld(PROBE4_HOLD_RRD, 0);
+      "probe4_withheld_batch_order1": probe4_withheld(PROBE4_HOLD_BATCH, 1);
+      "probe4_allbank_busy": probe4_allbank_busy();
+      "probe4_pending_pd": probe4_pending(1'b0);
+      "probe4_pending_drain": probe4_pending(1'b1);
+      "probe4_limits": probe4_limits();
+      default: found = 1'b0;
+    endcase
+  endtask
