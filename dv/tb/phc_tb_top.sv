@@ -945,6 +945,7 @@ module phc_tb_top;
 
   task automatic test_insert_race();
     bit [14:0] rows[3];
+    int rounds;
     foreach (rows[i]) rows[i] = 15'($urandom);
     backpressure(0, 100);
     for (int phase = 0; phase < 2; phase++) begin
@@ -953,37 +954,48 @@ module phc_tb_top;
         set_refresh(int'(PHC_REF_ALL_BANK), 1, 2, 0, 1, 2, 0);
         load_refresh(int'(PHC_REF_ALL_BANK), 2);
       end
-      for (int i = 0; i < 3000; i++) begin
-        bit write = percent(35);
-        phc_axi_burst burst = unit_burst(
-            write,
-            8'($urandom_range(
-                31
-            )),
-            mode0_addr(
-                0,
-                0,
-                0,
-                int'(rows[(phase==1&&percent(
-                    90
-                ))?0 : $urandom_range(
-                    2
-                )]),
-                $urandom_range(
-                    15))
-        );
-        if (write) master.queue_write(burst);
-        else master.queue_read(burst);
-        repeat ($urandom_range(3 - 2 * phase)) @(posedge clk);
-        while (master.pending() >= 4 + 4 * phase) @(posedge clk);
-      end
-      wait_idle();
+      rounds = 0;
+
+      // The hit stream is repeated, up to eight rounds, until a request lands just before a PREA,
+      // because some seeds give a single forced close in one round.
+      do begin
+        rounds++;
+        insert_race_round(phase, rows);
+      end while (phase == 1 && race_hits[2].sum() == 0 && rounds < 8);
     end
     $display("insert_race: requests 0..7 cycles before ACT %p PRE %p PREA %p RDA %p", race_hits[0],
              race_hits[1], race_hits[2], race_hits[3]);
     check(
         race_hits[0].sum() > 0 && race_hits[1].sum() > 0 && race_hits[2].sum() > 0 && race_hits[3].sum() > 0,
         "insert_race: no request landed near a row command to the bank");
+  endtask
+
+  task automatic insert_race_round(int phase, bit [14:0] rows[3]);
+    for (int i = 0; i < 3000; i++) begin
+      bit write = percent(35);
+      phc_axi_burst burst = unit_burst(
+          write,
+          8'($urandom_range(
+              31
+          )),
+          mode0_addr(
+              0,
+              0,
+              0,
+              int'(rows[(phase==1&&percent(
+                  90
+              ))?0 : $urandom_range(
+                  2
+              )]),
+              $urandom_range(
+                  15))
+      );
+      if (write) master.queue_write(burst);
+      else master.queue_read(burst);
+      repeat ($urandom_range(3 - 2 * phase)) @(posedge clk);
+      while (master.pending() >= 4 + 4 * phase) @(posedge clk);
+    end
+    wait_idle();
   endtask
 
   // The register constraints of the specification for one table in one refresh mode, P and
