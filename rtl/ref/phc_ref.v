@@ -194,10 +194,14 @@ module phc_ref (
   wire phc_ref_grant_ref = phc_ref_grant && phc_ref_req_is_ref;
   wire phc_ref_grant_close = phc_ref_grant && !phc_ref_req_is_ref;
 
-  // a refresh whose bank was opened, or a close whose bank was closed by the scheduler, cannot be
-  // granted any more, so it is dropped
+  // A refresh whose bank was opened, or a close whose bank was closed by the scheduler, cannot be
+  // granted any more, so it is dropped. An opportunistic refresh is dropped as well once its bank has a
+  // queued request, because the scheduler withholds it and the pick must move on to an idle bank.
+  wire phc_ref_target_busy = phc_ref_all_bank ? (|phc_sch_bank_busy) :
+      phc_sch_bank_busy[phc_ref_target_q];
   wire phc_ref_withdraw = phc_ref_req_valid_q && !phc_ref_grant &&
-      (phc_ref_req_is_ref == phc_ref_target_open);
+      ((phc_ref_req_is_ref == phc_ref_target_open) ||
+       (phc_ref_req_is_ref && !phc_ref_req_urgent_q && phc_ref_target_busy));
   wire phc_ref_req_live = phc_ref_req_valid_q && !phc_ref_grant && !phc_ref_withdraw;
 
   wire [PHC_ROW_TYPE_W-1:0] phc_ref_type_ref = phc_ref_all_bank ? PHC_ROW_REFAB : PHC_ROW_REFPB;
