@@ -140,6 +140,8 @@ module phc_ref_formal (
       (phc_frm_is_prea && phc_frm_prea_ok) || (phc_frm_is_refpb && phc_frm_refpb_ok[phc_frm_target]) ||
       (phc_frm_is_refab && phc_frm_refab_ok);
   wire phc_frm_granted = phc_frm_grant && phc_ref_req_valid;
+  // an opportunistic refresh is dropped once its target has a queued request
+  wire phc_frm_target_busy = phc_frm_is_refab ? (|phc_frm_busy) : phc_frm_busy[phc_frm_target];
   wire phc_frm_target_open = (phc_frm_is_prea || phc_frm_is_refab) ? (|phc_frm_bank_open) :
       phc_frm_bank_open[phc_frm_target];
   wire phc_frm_claimed = |phc_ref_claim;
@@ -231,7 +233,8 @@ module phc_ref_formal (
     phc_frm_type_past_q <= phc_ref_req_type;
     phc_frm_target_past_q <= phc_frm_target;
     phc_frm_hold_past_q <= rst_n && phc_ref_req_valid && !phc_frm_grant && phc_frm_run &&
-        !phc_frm_restart && (phc_frm_is_ref != phc_frm_target_open);
+        !phc_frm_restart && (phc_frm_is_ref != phc_frm_target_open) &&
+        !(phc_frm_is_ref && !phc_ref_req_urgent && phc_frm_target_busy);
     phc_frm_urgent_past_q <= phc_ref_req_urgent;
     phc_frm_fields_q <= phc_frm_fields;
   end
