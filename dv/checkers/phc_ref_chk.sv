@@ -8,6 +8,7 @@ module phc_ref_chk (
     phc_fpu_ref_restart,
     phc_fpu_ref_exit,
     phc_btt_bank_open,
+    phc_sch_bank_busy,
     phc_sch_ref_grant,
     phc_ref_claim,
     phc_ref_force,
@@ -39,6 +40,7 @@ module phc_ref_chk (
   input logic phc_fpu_ref_restart;
   input logic phc_fpu_ref_exit;
   input logic [PHC_NUM_BANK-1:0] phc_btt_bank_open;
+  input logic [PHC_NUM_BANK-1:0] phc_sch_bank_busy;
   input logic phc_sch_ref_grant;
   input logic [PHC_NUM_BANK-1:0] phc_ref_claim;
   input logic [PHC_NUM_BANK-1:0] phc_ref_force;
@@ -87,6 +89,8 @@ module phc_ref_chk (
   wire phc_chk_is_ref = (phc_ref_req_type == PHC_ROW_REFPB) || (phc_ref_req_type == PHC_ROW_REFAB);
   wire phc_chk_all = (phc_ref_req_type == PHC_ROW_PREA) || (phc_ref_req_type == PHC_ROW_REFAB);
   wire phc_chk_target_open = phc_chk_all ? (|phc_btt_bank_open) : phc_btt_bank_open[phc_chk_target];
+  // an opportunistic refresh is dropped once its target has a queued request
+  wire phc_chk_target_busy = phc_chk_all ? (|phc_sch_bank_busy) : phc_sch_bank_busy[phc_chk_target];
   wire phc_chk_claimed = |phc_ref_claim;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -175,7 +179,8 @@ module phc_ref_chk (
   a_request_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       phc_ref_req_valid && !phc_sch_ref_grant && phc_fpu_ref_run && !phc_fpu_ref_restart &&
-      (phc_chk_is_ref != phc_chk_target_open)
+      (phc_chk_is_ref != phc_chk_target_open) &&
+      !(phc_chk_is_ref && !phc_ref_req_urgent && phc_chk_target_busy)
       |=> phc_ref_req_valid && $stable(
       phc_ref_req_type
   ) && $stable(
@@ -205,6 +210,7 @@ bind phc_ref phc_ref_chk u_phc_ref_chk (
     .phc_fpu_ref_restart(phc_fpu_ref_restart),
     .phc_fpu_ref_exit   (phc_fpu_ref_exit),
     .phc_btt_bank_open  (phc_btt_bank_open),
+    .phc_sch_bank_busy  (phc_sch_bank_busy),
     .phc_sch_ref_grant  (phc_sch_ref_grant),
     .phc_ref_claim      (phc_ref_claim),
     .phc_ref_force      (phc_ref_force),
