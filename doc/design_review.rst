@@ -369,3 +369,14 @@ recorded here in the same form.
      - ``probe_ref_idle_queued`` (seed 933), which failed on the earlier design; the opportunistic-grant
        assertion of the scheduler checker in every test; the refresh proofs (``make formal``)
      - passes
+   * - D18
+     - With the grant of D17 withheld, an opportunistic REFpb stays pending on a bank whose queued read
+       waits on tFAW, and the refresh engine withdraws a request only when its bank opens. No other bank
+       is refreshed meanwhile, although an idle candidate is left in the round.
+     - low
+     - The engine withdraws an opportunistic request once its bank, or any bank for REFab, has a queued
+       unit, and picks again from the idle candidates. The request-hold rule of the refresh checker and
+       of the claim proof allows that withdrawal and no other.
+     - ``probe4_withheld_faw_reads_order1`` (seed 953), whose idle-first check failed on the earlier
+       design and passes; its withheld-sample count still fails (Known issues)
+     - passes
