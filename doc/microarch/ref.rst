@@ -59,9 +59,10 @@ permitted. A pending opportunistic request becomes a claim when the debt calls f
 
 The engine reads the scheduler's registered busy flags and raises the request a cycle later, so a unit
 that enters the queue in the deciding cycle, or while the request is pending, is missing from the flags
-it read. The scheduler then withholds the grant, and the request stays pending until its bank is opened,
-when it is withdrawn, or until it becomes a claim. A withheld request changes neither the debt nor the
-round record, because both count only granted refreshes.
+it read. The scheduler then withholds the grant in that cycle, and the engine withdraws the request as soon
+as the busy flags show its bank (any bank for REFab) queued, then picks again from the idle candidates. A
+request that became a claim is never withdrawn for a queued bank. A withheld or withdrawn request changes
+neither the debt nor the round record, because both count only granted refreshes.
 
 While claimed, the wait counter runs down. When it expires the force mask is set, which stops column
 commands to the target in the same cycle it reaches the scheduler. A claimed target that is still open then
