@@ -45,7 +45,9 @@ Synthesis
 counts and times the netlist at the slow corner with zero wire load after fanout buffering
 (``syn/asap7/timing.tcl``). The netlist it leaves in ``build/synth`` is the one the gate-level checks run.
 
-The last run gave the cells and flops of each unit below. The two schedulers are two thirds of the cells.
+The last run gave the cells and flops of each unit below. It ran on the RTL with the scheduler's older-hit
+and opportunistic-grant fixes and before the refresh engine's withdrawal of a request on a queued bank. The
+two schedulers are two thirds of the cells.
 
 .. list-table::
    :header-rows: 1
@@ -55,32 +57,31 @@ The last run gave the cells and flops of each unit below. The two schedulers are
      - Cells
      - Flops
    * - scheduler (both)
-     - 158,899
+     - 167,389
      - 10,920
    * - read return path
-     - 29,181
+     - 29,314
      - 5,266
    * - tracker (both)
-     - 21,868
+     - 21,955
      - 3,872
    * - register file
      - 8,565
      - 1,394
    * - front end
-     - 8,311
+     - 8,315
      - 1,074
    * - frequency and power unit
      - 4,303
      - 525
    * - refresh engine (both)
-     - 2,519
+     - 2,545
      - 252
 
-The worst path of the block runs from a refresh engine's registered request into the read queue's row-hit
-flags. The path from a registered pick into the tracker's PREA readiness has +631.1 ps and the ACT row-hit
-broadcast into the read queue +785.9 ps. The previous run, on the RTL before the registered switch drain and
-the refresh engine's interval lengths, had +257.5 ps from a scheduler's registered row command into the
-tracker's PREA readiness.
+The worst path of the block, +358.7 ps, runs from a scheduler's registered row command valid into the
+tracker's ACT readiness. The ACT row-hit broadcast into the read queue has +546.9 ps. The run before the
+scheduler fixes had +557.7 ps, from a refresh engine's registered request into the read queue's row-hit
+flags, with 158,899 cells in the schedulers and 233,671 in all.
 
 Flops
 -----

@@ -90,11 +90,11 @@ Peak is one 512-bit R beat per cycle.
 | line and branch coverage of `rtl/`, over Verilator's coverage points (1,087 line and 393 branch points) | 90% each | 99.4% line, 98.5% branch | `make coverage` |
 | cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 270 of 278 hit, 8 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
-| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, path in Synthesis and layout (Synthesis) | not negative | +557.7 ps | `make synth` |
-| cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis) | | 233,671 and 23,310 | `make synth` |
+| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, path in Synthesis and layout (Synthesis), on the RTL before the refresh engine's last change | not negative | +358.7 ps | `make synth` |
+| cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 242,411 and 23,310 | `make synth` |
 | flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,300 | `make flops` |
-| synthesized netlist, one top-level test | passes | `smoke` seed 1 passes on the netlist of the current RTL with the full device reset hold (67,106 cycles, 10 checks, about 40 minutes with two jobs, build included), run before the testbench's latest changes; `rand_mixed` seed 11 passed, run by hand, on the netlist of an older RTL | `make gate-sim` |
-| synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release, on the netlist of the current RTL (471 s) | `make gate-x` |
+| synthesized netlist, one top-level test | passes | `smoke` seed 1 passes (11 checks, 67,107 cycles with the full device reset hold, 60 minutes with two jobs, build included) on the netlist and with the testbench of the tree before the scheduler and refresh-engine fixes of the known-issue probes; not yet run on the current netlist | `make gate-sim` |
+| synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (358 s), on the netlist of the RTL with the scheduler fixes and before the refresh engine's last change | `make gate-x` |
 
 Wall time in seconds of each `make ci` stage, from `.ci/run` in a fresh clone with an empty HOME on an
 8-core machine, on all eight cores, pinned to two, and for the tree as it stands on six cores beside a
