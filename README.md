@@ -144,7 +144,7 @@ while layout is incomplete.
 - The scheduler queue proof takes the link bit as given, so the scheduler's choice of the linked write is checked in simulation only (Scheduler, Formal proof).
 - A scheduler queue drops an insert into a full queue when no column is picked in the same cycle. This cannot happen while reorder-buffer and write-buffer slots equal the queue depths, and a bound assertion checks that none arrives.
 - Planted fault 1 leaves the logic unchanged and is proved equivalent by eqy at DEPTH 4 only, because eqy needs over an hour at the product depths (Verification plan, Planted faults).
-- Eight cover-point bins and the register file's elaboration-time functions are excluded from coverage, each with its reason (Verification plan, Exclusions).
+- Nine cover-point bins and the register file's elaboration-time functions are excluded from coverage, each with its reason (Verification plan, Exclusions).
 - `idle_first_order` decides queued requests from the ports and assumes that the front end emits units in acceptance order, which the front-end unit note states and the interface specification does not.
 - Each traffic mix solves a pool of bursts (64 by default, 300 or 500 in the `rand_*` tests) and later bursts replay a pooled shape, so a shape the pool missed is not sent in that mix, and address windows must be powers of two aligned to their size (Verification plan, Random traffic).
 - The Murphi models leave out DECERR, refresh claims, the power unit's hold, more than one bank and reset (Protocol models, Ordering model and Pipeline model).
@@ -154,4 +154,8 @@ while layout is incomplete.
 - The refresh engine requests the forced close one cycle after column commands stop, so a close whose precharge timing is already met comes one cycle after the earliest cycle that "as soon as timing allows" names (Interface specification, Opportunistic refresh and claims). The debt bound still holds, and no test measures this cycle.
 - A PHY read beat that arrives while reads are outstanding but was never requested is paired with the next issued read, so the data of later reads shifts and no error flag is set. The specification defines only a beat with no read outstanding (Errors).
 - In `pd_claim_point2` an all-bank configuration with a pull-in bound of 1 raised no claim within tPD of PDE over eight loads, for a reason not found, so the test uses a pull-in bound of 0 there (Verification plan, Refresh).
+- `probe4_withheld_faw_reads_order1` fails by its own stimulus check: it counts no sample in which a refresh is held back from a bank it can show queued, because its read streams cannot be shown queued from the ports. It stays in the list of known issues, and every other check of it passes.
+- In `probe4_pending_drain` the time from the CTRL write to SRE grew in every trial, from 271 cycles in the first to 4,870 in the twelfth, with about 27 writes to the busy bank issued during the last drain. Every drain completed and every check passed, and the cause was not found.
+- No assertion checks that row hits to a claimed bank may go on for the whole REFWAIT before the forced close, only that a claim ends within its bound.
+- `insert_race` reaches the cycles just before a forced-close PREA by chance and repeats its all-bank stream up to eight times until it does.
 - The device model reports random PHY values in the first cycle of simulation, before the reset reaches the flops, and the testbench clears that log before the test starts.
