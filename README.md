@@ -78,17 +78,17 @@ Peak is one 512-bit R beat per cycle.
 | figure | target | measured | make target |
 |---|---|---|---|
 | sequential 64-byte reads, per-bank refresh | at least 88% of peak | 100.0% | `make test` (perf_seq_read) |
-| random 64-byte reads | at least 65% of peak | 99.0% | `make test` (perf_rand_read) |
-| per-bank refresh cost on random reads, against refresh off | at most 3% | -0.0% (99.3% of peak with per-bank refresh and with refresh off) | `make test` (perf_refresh_cost) |
+| random 64-byte reads | at least 65% of peak | 98.8% | `make test` (perf_rand_read) |
+| per-bank refresh cost on random reads, against refresh off | at most 3% | 0.2% (99.3% of peak with per-bank refresh, 99.5% with refresh off) | `make test` (perf_refresh_cost) |
 | p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 65 cycles | `make test` (perf_latency) |
 | the same with all-bank refresh | reported only | 106 cycles | `make test` (perf_latency) |
-| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 163 of 163 runs pass, none is a listed known issue; 183 reset-value checks, 187 unit-testbench checks and 189 self-test checks pass | `make test` |
-| refresh engine proofs: debt bound, forced-close progress, claim implies a permitted REF, no claim during the exit phase after reset release and SRX, per mode | proved | all pass, k-induction at depth 8 | `make formal` |
+| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 187 of 188 runs pass, and the one failure is the listed known issue `probe4_withheld_faw_reads_order1`; 183 reset-value checks, 187 unit-testbench checks and 193 self-test checks pass | `make test` |
+| refresh engine proofs: debt bound, forced-close progress, claim implies a permitted REF, no claim during the exit phase after reset release and SRX, per mode | proved | all pass, k-induction at depth 8; the request-hold property allows the withdrawal of an opportunistic request on a queued bank | `make formal` |
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
 | scheduler queue proofs at DEPTH 4: age order, nothing lost or duplicated, a linked entry after its write | proved | all pass, k-induction at depth 2 | `make formal` |
-| line and branch coverage of `rtl/`, over Verilator's coverage points (1,087 line and 393 branch points) | 90% each | 99.4% line, 98.5% branch | `make coverage` |
-| cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 270 of 278 hit, 8 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
+| line and branch coverage of `rtl/`, over Verilator's coverage points (1,094 line and 393 branch points) | 90% each | 99.5% line, 98.5% branch | `make coverage` |
+| cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 282 of 291 hit, 9 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, path in Synthesis and layout (Synthesis), on the RTL before the refresh engine's last change | not negative | +358.7 ps | `make synth` |
 | cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 242,411 and 23,310 | `make synth` |
@@ -97,15 +97,17 @@ Peak is one 512-bit R beat per cycle.
 | synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (358 s), on the netlist of the RTL with the scheduler fixes and before the refresh engine's last change | `make gate-x` |
 
 Wall time in seconds of each `make ci` stage, from `.ci/run` in a fresh clone with an empty HOME on an
-8-core machine, on all eight cores, pinned to two, and for the tree as it stands on six cores beside a
-layout (Verification plan, Regression run). The first five stages run side by side, so the total is less
-than their sum. CI aims at 30 minutes on eight cores and must stay within 80 on two.
+8-core machine (Verification plan, Regression run). The rows for eight and two cores and the first row for
+six are from an earlier tree with 163 test runs. The last row is the current tree with 188 runs, on six
+cores beside a layout and a synthesis. The first five stages run side by side, so the total is less than
+their sum. CI aims at 30 minutes on eight cores and must stay within 80 on two.
 
 | cores | lint | elab | formal | mutant-base | test | coverage | mutants | total |
 |---|---|---|---|---|---|---|---|---|
 | 8 | 52 | 27 | 57 | 324 | 508 | 4 | 304 | 816 (13.6 minutes) |
 | 2 | 70 | 30 | 221 | 627 | 1,231 | 5 | 656 | 1,892 (31.5 minutes) |
 | 6, beside a layout | 48 | 25 | 65 | 396 | 683 | 6 | 427 | 1,116 (18.6 minutes) |
+| 6, beside a layout and a synthesis, current tree | 63 | 36 | 87 | 545 | 850 | 8 | 431 | 1,289 (21.5 minutes) |
 
 ### Layout
 
