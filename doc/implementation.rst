@@ -409,6 +409,13 @@ its first detailed-routing iteration by the kernel, which ran out of memory with
 8.4 GB gate-level build, so it has no routed figures. The read queue's run was stopped by hand after
 synthesis, and the scheduler has not been run, so their timing comes from ``make synth`` only.
 
+The write queue's second run is on the current RTL, whose older-hit fix adds the head-issue output, a
+further path from the column readiness inputs through the pick to an output. It had −97.4 ps after clock tree
+synthesis and −27.4 ps on 29 endpoints after global routing, the worst at ``phc_sch_q_busy_d``, with 3,209 µm²
+of cells at 36% utilization. Detailed routing had not finished when these figures were taken. The refresh
+engine's layout figures are from the RTL before the engine withdrew an opportunistic request whose bank is
+queued, a change of one term in the withdrawal condition, and have not been taken again.
+
 Hold repair added 2,641 hold buffers after clock tree synthesis in the front end's third run. In the runs
 on the current RTL it added 124 in the refresh engine, 923 in the power unit, 1,202 in the register file and
 3 in the tracker.
