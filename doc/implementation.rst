@@ -411,8 +411,9 @@ synthesis, and the scheduler has not been run, so their timing comes from ``make
 
 The write queue's second run is on the current RTL, whose older-hit fix adds the head-issue output, a
 further path from the column readiness inputs through the pick to an output. It had −97.4 ps after clock tree
-synthesis and −27.4 ps on 29 endpoints after global routing, the worst at ``phc_sch_q_busy_d``, with 3,209 µm²
-of cells at 36% utilization. Detailed routing had not finished when these figures were taken. The refresh
+synthesis and −27.4 ps on 29 endpoints after global routing. It routed with no violation, and after routing
+the worst setup slack at the slow corner is −39.7 ps, from ``phc_sch_q_col_ok`` to ``phc_sch_q_busy_d``, with
++8.6 ps of hold slack at the fast corner, 27,350 cells, 1,597 flops and 3,209 µm² at 36.5% utilization. The refresh
 engine's layout figures are from the RTL before the engine withdrew an opportunistic request whose bank is
 queued, a change of one term in the withdrawal condition, and have not been taken again.
 

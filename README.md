@@ -122,7 +122,7 @@ gate-level runs, with the corners and columns of this table (Layout) and the sta
 | register file | `phc_regs` | 12,672 | 1,394 | 1416.3 | 49.8% | +237.3 | +5.8 | 0 | `make pnr PHC_UNIT=phc_regs` |
 | bank and timing tracker (one) | `phc_btt` | 14,536 | 1,936 | 1819.7 | 45.8% | +1196.9 | +4.3 | 0 | `make pnr PHC_UNIT=phc_btt` |
 | read return path | `phc_rrp` | not finished | | | | | | | `make pnr PHC_UNIT=phc_rrp` |
-| scheduler write queue | `phc_sch_wq` | not finished, −27.4 ps setup (WC) after global routing | | | | | | | `make pnr PHC_UNIT=phc_sch_wq` |
+| scheduler write queue | `phc_sch_wq` | 27,350 | 1,597 | 3209.4 | 36.5% | -39.7 (miss) | +8.6 | 0 | `make pnr PHC_UNIT=phc_sch_wq` |
 | scheduler read queue | `phc_sch_rq` | not finished, stopped after synthesis | | | | | | | `make pnr PHC_UNIT=phc_sch_rq` |
 | scheduler (one), queues as macros | `phc_sch` | not run | | | | | | | `make pnr PHC_UNIT=phc_sch` |
 
@@ -131,7 +131,7 @@ gate-level runs, with the corners and columns of this table (Layout) and the sta
 Each line is a missed target, a weakness or an item not yet built, with its reason. No release is declared
 while layout is incomplete.
 
-- Layout (`make pnr`) is incomplete. The scheduler and its read queue have not been laid out. The write queue misses setup by 27.4 ps after global routing on paths from its column readiness inputs through the pick to its outputs, which the port budgets leave 1,150 ps (its second run was still routing at landing, and the first was stopped by the kernel out of memory). The front end misses hold by 50.8 ps (best of three runs), and the read return path does not route, with about 8,000 and 12,154 violations in the first detailed-routing pass of its two runs. The refresh engine's figures are from the RTL before its last change (Synthesis and layout, Layout runs).
+- Layout (`make pnr`) is incomplete. The scheduler and its read queue have not been laid out. The write queue routes with no violation but misses setup by 39.7 ps at the slow corner on paths from its column readiness inputs through the pick to its outputs, which the port budgets leave 1,150 ps (one full run, a first was stopped by the kernel out of memory). The front end misses hold by 50.8 ps (best of three runs), and the read return path does not route, with about 8,000 and 12,154 violations in the first detailed-routing pass of its two runs. The refresh engine's figures are from the RTL before its last change (Synthesis and layout, Layout runs).
 - Hold repair adds many buffers, because the 50 ps clock uncertainty applies to hold as well (Synthesis and layout, Layout runs).
 - The design has 23,300 flops (`make flops`) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
 - The wait bound past the age cap (Interface specification, Wait bound) is asserted in every test but not proved (Verification plan, Known weaknesses).
