@@ -414,8 +414,8 @@ further path from the column readiness inputs through the pick to an output. It 
 synthesis and −27.4 ps on 29 endpoints after global routing. It routed with no violation, and after routing
 the worst setup slack at the slow corner is −39.7 ps, from ``phc_sch_q_col_ok`` to ``phc_sch_q_busy_d``, with
 +8.6 ps of hold slack at the fast corner, 27,350 cells, 1,597 flops and 3,209 µm² at 36.5% utilization. The refresh
-engine's layout figures are from the RTL before the engine withdrew an opportunistic request whose bank is
-queued, a change of one term in the withdrawal condition, and have not been taken again.
+engine was laid out again after it began to withdraw an opportunistic request whose bank is queued, and
+still passes every criterion.
 
 Hold repair added 2,641 hold buffers after clock tree synthesis in the front end's third run. In the runs
 on the current RTL it added 124 in the refresh engine, 923 in the power unit, 1,202 in the register file and

@@ -97,9 +97,9 @@ Peak is one 512-bit R beat per cycle.
 | synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (358 s), on the netlist of the RTL with the scheduler fixes and before the refresh engine's last change | `make gate-x` |
 
 Wall time in seconds of each `make ci` stage, from `.ci/run` in a fresh clone with an empty HOME on an
-8-core machine (Verification plan, Regression run). The rows for eight and two cores and the first row for
-six are from an earlier tree with 163 test runs. The last row is the current tree with 188 runs, on six
-cores beside a layout and a synthesis. The first five stages run side by side, so the total is less than
+8-core machine (Verification plan, Regression run). The first three rows are from an earlier tree with 163 test
+runs. The last two are the current tree with 188 runs, on six cores beside a layout and a synthesis, and
+pinned to two cores beside a layout on the others. The first five stages run side by side, so the total is less than
 their sum. CI aims at 30 minutes on eight cores and must stay within 80 on two.
 
 | cores | lint | elab | formal | mutant-base | test | coverage | mutants | total |
@@ -108,6 +108,7 @@ their sum. CI aims at 30 minutes on eight cores and must stay within 80 on two.
 | 2 | 70 | 30 | 221 | 627 | 1,231 | 5 | 656 | 1,892 (31.5 minutes) |
 | 6, beside a layout | 48 | 25 | 65 | 396 | 683 | 6 | 427 | 1,116 (18.6 minutes) |
 | 6, beside a layout and a synthesis, current tree | 63 | 36 | 87 | 545 | 850 | 8 | 431 | 1,289 (21.5 minutes) |
+| 2, current tree | 61 | 39 | 220 | 573 | 1,237 | 6 | 747 | 1,990 (33.2 minutes) |
 
 ### Layout
 
@@ -117,7 +118,7 @@ gate-level runs, with the corners and columns of this table (Layout) and the sta
 | unit | top module | cells | flops | area (um^2) | utilization | setup WC (ps) | hold BC (ps) | routing DRC | make target |
 |---|---|---|---|---|---|---|---|---|---|
 | front end | `phc_fe` | 16,216 | 1,056 | 5,763.0 | 33.4% | +483.6 | -50.8 (miss) | 0 | `make pnr PHC_UNIT=phc_fe` |
-| refresh engine (one), RTL before its last change | `phc_ref` | 1,806 | 126 | 187.0 | 49.1% | +1168.7 | +5.5 | 0 | `make pnr PHC_UNIT=phc_ref` |
+| refresh engine (one) | `phc_ref` | 1,774 | 126 | 184.7 | 48.7% | +1162.2 | +5.2 | 0 | `make pnr PHC_UNIT=phc_ref` |
 | frequency and power unit | `phc_fpu` | 7,459 | 525 | 734.3 | 56.6% | +785.1 | +7.3 | 0 | `make pnr PHC_UNIT=phc_fpu` |
 | register file | `phc_regs` | 12,672 | 1,394 | 1416.3 | 49.8% | +237.3 | +5.8 | 0 | `make pnr PHC_UNIT=phc_regs` |
 | bank and timing tracker (one) | `phc_btt` | 14,536 | 1,936 | 1819.7 | 45.8% | +1196.9 | +4.3 | 0 | `make pnr PHC_UNIT=phc_btt` |
@@ -131,7 +132,7 @@ gate-level runs, with the corners and columns of this table (Layout) and the sta
 Each line is a missed target, a weakness or an item not yet built, with its reason. No release is declared
 while layout is incomplete.
 
-- Layout (`make pnr`) is incomplete. The scheduler and its read queue have not been laid out. The write queue routes with no violation but misses setup by 39.7 ps at the slow corner on paths from its column readiness inputs through the pick to its outputs, which the port budgets leave 1,150 ps (one full run, a first was stopped by the kernel out of memory). The front end misses hold by 50.8 ps (best of three runs), and the read return path does not route, with about 8,000 and 12,154 violations in the first detailed-routing pass of its two runs. The refresh engine's figures are from the RTL before its last change (Synthesis and layout, Layout runs).
+- Layout (`make pnr`) is incomplete. The scheduler and its read queue have not been laid out. The write queue routes with no violation but misses setup by 39.7 ps at the slow corner on paths from its column readiness inputs through the pick to its outputs, which the port budgets leave 1,150 ps (one full run, a first was stopped by the kernel out of memory). The front end misses hold by 50.8 ps (best of three runs), and the read return path does not route, with about 8,000 and 12,154 violations in the first detailed-routing pass of its two runs. (Synthesis and layout, Layout runs).
 - Hold repair adds many buffers, because the 50 ps clock uncertainty applies to hold as well (Synthesis and layout, Layout runs).
 - The design has 23,300 flops (`make flops`) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
 - The wait bound past the age cap (Interface specification, Wait bound) is asserted in every test but not proved (Verification plan, Known weaknesses).
