@@ -418,5 +418,5 @@ engine was laid out again after it began to withdraw an opportunistic request wh
 still passes every criterion.
 
 Hold repair added 2,641 hold buffers after clock tree synthesis in the front end's third run. In the runs
-on the current RTL it added 124 in the refresh engine, 923 in the power unit, 1,202 in the register file and
+on the current RTL it added 127 in the refresh engine, 82 in the write queue, 923 in the power unit, 1,202 in the register file and
 3 in the tracker.
