@@ -1,5 +1,8 @@
 `timescale 1ps / 1ps
 
+// the cover points read the bound checkers, which the gate-level build leaves out
+`ifndef PHC_GATE
+
 module phc_tb_cov (
     input logic clk,
     input logic rst_n,
@@ -237,3 +240,5 @@ bind phc_tb_top phc_tb_cov u_phc_tb_cov (
     .ref_last_half({u_dut.g_pc[1].u_ref.u_phc_ref_chk.phc_ref_last_half_q,
                    u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_ref_last_half_q})
 );
+
+`endif

@@ -1277,7 +1277,6 @@ module phc_tb_top;
     $finish;
   endtask
 
-  // a falling edge before the first clock edge, since the flops start from random values
   // tests of the scheduler and refresh, of power and frequency, and of the registers
   `include "phc_tests_sched.svh"
   `include "phc_tests_power.svh"
@@ -1290,11 +1289,16 @@ module phc_tb_top;
   `include "phc_tests_retention.svh"
   `include "phc_tests_drain.svh"
   `include "phc_tests_rready.svh"
+  `include "phc_tests_probe4.svh"
+
+  // these read unit internals, which the gate-level netlist does not keep
+`ifndef PHC_GATE
   `include "phc_tests_probe.svh"
   `include "phc_tests_probe2.svh"
   `include "phc_tests_probe3.svh"
-  `include "phc_tests_probe4.svh"
+`endif
 
+  // a falling edge before the first clock edge, since the flops start from random values
   initial begin
     rst_n = 1'b1;
     temp_hot = 1'b0;
@@ -1363,10 +1367,12 @@ module phc_tb_top;
         if (!found) retention_tests(test_name, found);
         if (!found) drain_tests(test_name, found);
         if (!found) rready_tests(test_name, found);
+        if (!found) probe4_tests(test_name, found);
+`ifndef PHC_GATE
         if (!found) probe_tests(test_name, found);
         if (!found) probe2_tests(test_name, found);
         if (!found) probe3_tests(test_name, found);
-        if (!found) probe4_tests(test_name, found);
+`endif
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase

@@ -19,12 +19,17 @@
   // the state in the current cycle, read just after the clock edge
   task automatic cv_wait_state(int state, int limit, output bit seen);
     int waited = 0;
+`ifndef PHC_GATE
     do begin
       @(posedge clk);
       #1;
       waited++;
     end while (int'(u_dut.u_fpu.phc_fpu_state) != state && waited < limit);
     seen = (int'(u_dut.u_fpu.phc_fpu_state) == state);
+`else
+    // the gate-level netlist does not keep the sequencer state
+    seen = 1'b0;
+`endif
   endtask
 
   task automatic cv_expect_state(int state, string text);

@@ -92,8 +92,13 @@
     bit claim[2];
     if (!pw_claim_on || !rst_n) return;
     pw_claim_cycle++;
+`ifndef PHC_GATE
     claim[0] = |u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_ref_claim;
     claim[1] = |u_dut.g_pc[1].u_ref.u_phc_ref_chk.phc_ref_claim;
+`else
+    fail("the claim monitor reads the refresh checker, which the gate-level build leaves out");
+    return;
+`endif
 
     // the table of the load is in force from SRX
     if (row_valid[0] && row_type[3:0] == PHC_ROW_SRX) begin
