@@ -2,24 +2,32 @@ module phc_fe_slot_alloc #(
     parameter integer SLOTS  = 32,
     parameter integer SLOT_W = 5
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              phc_fe_slot_take,
-    input  wire              phc_fe_slot_release,
-    input  wire [SLOT_W-1:0] phc_fe_slot_release_id,
-    output wire              phc_fe_slot_avail,
-    output wire [SLOT_W-1:0] phc_fe_slot_next
+    clk,
+    rst_n,
+    phc_fe_slot_take,
+    phc_fe_slot_release,
+    phc_fe_slot_release_id,
+    phc_fe_slot_avail,
+    phc_fe_slot_next
 );
+
+  input wire clk;
+  input wire rst_n;
+  input wire phc_fe_slot_take;
+  input wire phc_fe_slot_release;
+  input wire [SLOT_W-1:0] phc_fe_slot_release_id;
+  output wire phc_fe_slot_avail;
+  output wire [SLOT_W-1:0] phc_fe_slot_next;
 
   reg [SLOTS-1:0] phc_fe_slot_free_q;
   reg [SLOT_W-1:0] phc_fe_slot_next_q;
   reg phc_fe_slot_avail_q;
 
-  wire [SLOTS-1:0] phc_fe_slot_release_vec =
+  wire [SLOTS-1:0] phc_fe_slot_release_onehot =
       {{(SLOTS - 1) {1'b0}}, phc_fe_slot_release} << phc_fe_slot_release_id;
-  wire [SLOTS-1:0] phc_fe_slot_next_vec = {{(SLOTS - 1) {1'b0}}, 1'b1} << phc_fe_slot_next_q;
-  wire [SLOTS-1:0] phc_fe_slot_pool = phc_fe_slot_free_q | phc_fe_slot_release_vec;
-  wire [SLOTS-1:0] phc_fe_slot_rest = phc_fe_slot_pool & ~phc_fe_slot_next_vec;
+  wire [SLOTS-1:0] phc_fe_slot_next_onehot = {{(SLOTS - 1) {1'b0}}, 1'b1} << phc_fe_slot_next_q;
+  wire [SLOTS-1:0] phc_fe_slot_pool = phc_fe_slot_free_q | phc_fe_slot_release_onehot;
+  wire [SLOTS-1:0] phc_fe_slot_rest = phc_fe_slot_pool & ~phc_fe_slot_next_onehot;
 
   // lowest free slot, with and without the current candidate
   reg [SLOT_W-1:0] phc_fe_slot_pool_first;
