@@ -99,8 +99,8 @@ module phc_btt (
   wire [PHC_T_PD_W-1:0] phc_btt_t_pd = phc_fpu_tbl[PHC_T_PD_LSB+:PHC_T_PD_W];
 
   // derived sums
-  // The table changes only at a configuration load with nothing issued, so the
-  // sums may trail it by one cycle. Single fields are used directly.
+  // the table changes only at a configuration load with nothing issued, so the sums may trail it
+  // by one cycle
   reg [PHC_T_SUM_W-1:0] phc_btt_rdpd_q;
   reg [PHC_T_SUM_W-1:0] phc_btt_wrrec_q;
   reg [PHC_T_SUM_W-1:0] phc_btt_wtrl_q;
@@ -376,8 +376,8 @@ module phc_btt (
   );
 
   // activate to refresh of another bank
-  // One timer follows the latest ACT and a second the latest ACT to any other
-  // bank, because tRRD_S here need not cover the spacing of those two ACTs.
+  // one timer follows the latest ACT and a second the latest ACT to any other bank, because tRRD_S
+  // here need not cover the spacing of those two ACTs
   reg [PHC_BANK_W-1:0] phc_btt_last_act_q;
   wire [PHC_BANK_W-1:0] phc_btt_last_act_d = phc_btt_row_act ? phc_btt_row_bank :
       phc_btt_last_act_q;

@@ -101,8 +101,8 @@ module phc_btt_group (
       .phc_btt_timer_ready_d(phc_btt_group_rrds_ready_d)
   );
 
-  // tRRD_L binds only other banks of the group. Any older ACT to another bank
-  // already held off the last one by tRRD_L, so the last bank is exempt.
+  // the last activated bank is exempt from tRRD_L, because any older ACT to another bank of the
+  // group already held it off by tRRD_L
   genvar ba;
   generate
     for (ba = 0; ba < BANKS; ba = ba + 1) begin : g_act

@@ -105,9 +105,9 @@ module phc_fpu (
   localparam [3:0] S_PD_ENTER = 4'd10;
   localparam [3:0] S_PD = 4'd11;
 
-  localparam [1:0] HS_IDLE = 2'd0;
-  localparam [1:0] HS_WAIT = 2'd1;
-  localparam [1:0] HS_DONE = 2'd2;
+  localparam [1:0] HANDSHAKE_IDLE = 2'd0;
+  localparam [1:0] HANDSHAKE_WAIT = 2'd1;
+  localparam [1:0] HANDSHAKE_DONE = 2'd2;
 
   localparam [1:0] DRAIN_SETTLE = 2'd3;
   localparam [2:0] MR_LAST = 3'd7;
@@ -130,7 +130,7 @@ module phc_fpu (
   reg phc_fpu_sr_q;
   reg phc_fpu_clk_req_q;
   reg [PHC_POINT_W-1:0] phc_fpu_clk_point_q;
-  reg [1:0] phc_fpu_hs_q;
+  reg [1:0] phc_fpu_handshake_q;
   reg [PHC_C_RESET_HOLD_W-1:0] phc_fpu_hold_cnt_q;
   reg [2:0] phc_fpu_mr_idx_q;
   reg phc_fpu_mr_done_q;
@@ -177,11 +177,12 @@ module phc_fpu (
   // clock-change handshake
   // the acknowledge point skips the synchronizer because it is read only in the first cycle of a
   // request in which the synchronized acknowledge is high, a cycle or more after the point settled
-  wire phc_fpu_hs_state = (phc_fpu_state_q == S_INIT_CLOCK) || (phc_fpu_state_q == S_SR_CLOCK);
-  wire phc_fpu_hs_allowed = (phc_fpu_state_q == S_INIT_CLOCK) || (&phc_btt_srx_ok);
-  wire phc_fpu_hs_grant = phc_fpu_hs_state && (phc_fpu_hs_q == HS_WAIT) && phc_clk_ack_sync &&
-      (phc_clk_ack_point == phc_fpu_clk_point_q);
-  wire phc_fpu_hs_finish = phc_fpu_hs_state && (phc_fpu_hs_q == HS_DONE) && !phc_clk_ack_sync;
+  wire phc_fpu_in_handshake = (phc_fpu_state_q == S_INIT_CLOCK) || (phc_fpu_state_q == S_SR_CLOCK);
+  wire phc_fpu_handshake_allowed = (phc_fpu_state_q == S_INIT_CLOCK) || (&phc_btt_srx_ok);
+  wire phc_fpu_handshake_grant = phc_fpu_in_handshake && (phc_fpu_handshake_q == HANDSHAKE_WAIT) &&
+      phc_clk_ack_sync && (phc_clk_ack_point == phc_fpu_clk_point_q);
+  wire phc_fpu_handshake_finish = phc_fpu_in_handshake && (phc_fpu_handshake_q == HANDSHAKE_DONE) &&
+      !phc_clk_ack_sync;
 
   reg [PHC_TBL_W-1:0] phc_fpu_tbl_sel;
   always @(*) begin
@@ -253,7 +254,7 @@ module phc_fpu (
       phc_fpu_sr_q <= 1'b0;
       phc_fpu_clk_req_q <= 1'b0;
       phc_fpu_clk_point_q <= {PHC_POINT_W{1'b0}};
-      phc_fpu_hs_q <= HS_IDLE;
+      phc_fpu_handshake_q <= HANDSHAKE_IDLE;
       phc_fpu_hold_cnt_q <= {PHC_C_RESET_HOLD_W{1'b0}};
       phc_fpu_mr_idx_q <= 3'd0;
       phc_fpu_mr_done_q <= 1'b0;
@@ -269,30 +270,30 @@ module phc_fpu (
       end
 
       // request rises only after the acknowledge is seen low, so a stale one is never taken
-      if (phc_fpu_hs_state) begin
-        case (phc_fpu_hs_q)
-          HS_IDLE: begin
-            if (!phc_clk_ack_sync && phc_fpu_hs_allowed) begin
-              phc_fpu_clk_req_q <= 1'b1;
-              phc_fpu_hs_q <= HS_WAIT;
+      if (phc_fpu_in_handshake) begin
+        case (phc_fpu_handshake_q)
+          HANDSHAKE_IDLE: begin
+            if (!phc_clk_ack_sync && phc_fpu_handshake_allowed) begin
+              phc_fpu_clk_req_q   <= 1'b1;
+              phc_fpu_handshake_q <= HANDSHAKE_WAIT;
             end
           end
-          HS_WAIT: begin
+          HANDSHAKE_WAIT: begin
             if (phc_clk_ack_sync) begin
-              phc_fpu_clk_req_q <= 1'b0;
-              phc_fpu_hs_q <= phc_fpu_hs_grant ? HS_DONE : HS_IDLE;
+              phc_fpu_clk_req_q   <= 1'b0;
+              phc_fpu_handshake_q <= phc_fpu_handshake_grant ? HANDSHAKE_DONE : HANDSHAKE_IDLE;
             end
           end
           default: begin
             if (!phc_clk_ack_sync) begin
-              phc_fpu_hs_q <= HS_IDLE;
+              phc_fpu_handshake_q <= HANDSHAKE_IDLE;
             end
           end
         endcase
       end
 
       // configuration load
-      if (phc_fpu_hs_grant) begin
+      if (phc_fpu_handshake_grant) begin
         phc_fpu_tbl_q   <= phc_fpu_tbl_sel;
         phc_fpu_cfg_q   <= phc_regs_cfg;
         phc_fpu_point_q <= phc_fpu_clk_point_q;
@@ -300,7 +301,7 @@ module phc_fpu (
 
       case (phc_fpu_state_q)
         S_INIT_CLOCK: begin
-          if (phc_fpu_hs_finish) begin
+          if (phc_fpu_handshake_finish) begin
             phc_fpu_hold_cnt_q <= phc_fpu_reset_hold;
             phc_fpu_state_q <= S_INIT_RESET;
           end
@@ -324,8 +325,8 @@ module phc_fpu (
           phc_fpu_state_q <= S_MRS;
         end
 
-        // the schedulers stay held for tMRD after MR7, so a claim raised at the start of refresh finds
-        // every command allowed
+        // the schedulers stay held for tMRD after MR7, so a claim raised at the start of refresh
+        // finds every command allowed
         S_MRS: begin
           if (phc_fpu_mr_done_q) begin
             if (&phc_btt_mrs_ok) begin
@@ -391,7 +392,7 @@ module phc_fpu (
         end
 
         S_SR_CLOCK: begin
-          if (phc_fpu_hs_finish) begin
+          if (phc_fpu_handshake_finish) begin
             phc_fpu_state_q <= S_SRX;
           end
         end

@@ -270,7 +270,6 @@ module phc_regs (
   wire [31:0] phc_regs_pd_word = {6'd0, phc_regs_pd_idle_q, 15'd0, phc_regs_pd_en_q};
   wire [31:0] phc_regs_init_word = {12'd0, phc_regs_reset_hold_q};
 
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phc_regs_map_mode_q <= PHC_CFG_RST_MAP_MODE;

@@ -29,8 +29,8 @@ module phc_rrp_out #(
   `include "phc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // three entries cover the pick, the reorder buffer read and the beat on the bus, so the arbiter can
-  // decide from registered occupancy alone and still send one beat per cycle.
+  // three entries cover the pick, the reorder buffer read and the beat on the bus, so the arbiter
+  // can decide from registered occupancy alone and still send one beat per cycle
   localparam integer QUEUE_DEPTH = 3;
   localparam integer QUEUE_PTR_W = 2;
   localparam integer BEAT_W = 1 + SLOT_W + ID_W + 2 + 1 + DATA_W;
