@@ -10,6 +10,7 @@ module phc_dev_pair_check (
   import phc_dev_pkg::*;
 
   `include "phc_defs.vh"
+  `include "phc_dev_names.svh"
 
   int cycle = 0;
   int unsigned commands_checked = 0;
@@ -21,19 +22,8 @@ module phc_dev_pair_check (
 
   function automatic string command_text(logic valid, logic [3:0] t, logic [14:0] addr);
     if (valid !== 1'b1) return "no row command";
-    case (t)
-      PHC_ROW_ACT: return "ACT";
-      PHC_ROW_PRE: return "PRE";
-      PHC_ROW_PREA: return "PREA";
-      PHC_ROW_REFAB: return "REFab";
-      PHC_ROW_REFPB: return "REFpb";
-      PHC_ROW_MRS: return $sformatf("MRS %h", addr);
-      PHC_ROW_PDE: return "PDE";
-      PHC_ROW_PDX: return "PDX";
-      PHC_ROW_SRE: return "SRE";
-      PHC_ROW_SRX: return "SRX";
-      default: return $sformatf("row type %0d", t);
-    endcase
+    if (t == PHC_ROW_MRS) return $sformatf("MRS %h", addr);
+    return row_name(t);
   endfunction
 
   // MRS, PDE, PDX, SRE and SRX on both pseudo-channels in one cycle, MRS with one address
