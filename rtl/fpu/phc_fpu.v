@@ -90,8 +90,6 @@ module phc_fpu (
   output wire phc_fpu_pd;
   output wire phc_fpu_sr;
 
-
-
   localparam [3:0] S_INIT_CLOCK = 4'd0;
   localparam [3:0] S_INIT_RESET = 4'd1;
   localparam [3:0] S_INIT_RELEASE = 4'd2;
