@@ -67,9 +67,12 @@ module phc_btt (
 
   localparam integer GROUPS = 1 << PHC_BG_W;
   localparam integer BANKS_PER_GROUP = 1 << PHC_BA_W;
-  localparam [1:0] PWR_NORMAL = 2'd0;
-  localparam [1:0] PWR_DOWN = 2'd1;
-  localparam [1:0] PWR_SELF = 2'd2;
+  localparam integer ACT_DEPTH = 2;
+  localparam integer FAW_DEPTH = 4;
+  localparam integer PWR_W = 2;
+  localparam [PWR_W-1:0] PWR_NORMAL = 2'd0;
+  localparam [PWR_W-1:0] PWR_DOWN = 2'd1;
+  localparam [PWR_W-1:0] PWR_SELF = 2'd2;
 
   // table fields
   wire [PHC_T_RL_W-1:0] phc_btt_t_rl = phc_fpu_tbl[PHC_T_RL_LSB+:PHC_T_RL_W];
@@ -143,8 +146,8 @@ module phc_btt (
   wire [PHC_BANK_W-1:0] phc_btt_col_bank = {phc_sch_col_bg, phc_sch_col_ba};
 
   // power state
-  reg [1:0] phc_btt_power_q;
-  reg [1:0] phc_btt_power_d;
+  reg [PWR_W-1:0] phc_btt_power_q;
+  reg [PWR_W-1:0] phc_btt_power_d;
 
   always @(*) begin
     phc_btt_power_d = phc_btt_power_q;
@@ -392,11 +395,11 @@ module phc_btt (
     end
   end
 
-  wire [1:0] phc_btt_act_chain_ready_d;
+  wire [ACT_DEPTH-1:0] phc_btt_act_chain_ready_d;
 
   phc_btt_chain #(
       .WIDTH(PHC_T_RRDS_W),
-      .DEPTH(2)
+      .DEPTH(ACT_DEPTH)
   ) u_act_pair (
       .clk(clk),
       .rst_n(rst_n),
@@ -412,17 +415,17 @@ module phc_btt (
 
   // only the oldest of the last four ACTs gates the next one
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] phc_btt_faw_ready_d;
+  wire [FAW_DEPTH-1:0] phc_btt_faw_ready_d;
   /* verilator lint_on UNUSEDSIGNAL */
 
   phc_btt_chain #(
       .WIDTH(PHC_T_FAW_W),
-      .DEPTH(4)
+      .DEPTH(FAW_DEPTH)
   ) u_faw (
       .clk(clk),
       .rst_n(rst_n),
       .phc_btt_chain_load(phc_btt_row_act),
-      .phc_btt_chain_shift({3{phc_btt_row_act}}),
+      .phc_btt_chain_shift({(FAW_DEPTH - 1) {phc_btt_row_act}}),
       .phc_btt_chain_value(phc_btt_t_faw),
       .phc_btt_chain_value_one(phc_btt_one_faw),
       .phc_btt_chain_ready_d(phc_btt_faw_ready_d)

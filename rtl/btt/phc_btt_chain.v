@@ -2,14 +2,22 @@ module phc_btt_chain #(
     parameter integer WIDTH = 8,
     parameter integer DEPTH = 2
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             phc_btt_chain_load,
-    input  wire [DEPTH-1:1] phc_btt_chain_shift,
-    input  wire [WIDTH-1:0] phc_btt_chain_value,
-    input  wire             phc_btt_chain_value_one,
-    output wire [DEPTH-1:0] phc_btt_chain_ready_d
+    clk,
+    rst_n,
+    phc_btt_chain_load,
+    phc_btt_chain_shift,
+    phc_btt_chain_value,
+    phc_btt_chain_value_one,
+    phc_btt_chain_ready_d
 );
+
+  input wire clk;
+  input wire rst_n;
+  input wire phc_btt_chain_load;
+  input wire [DEPTH-1:1] phc_btt_chain_shift;
+  input wire [WIDTH-1:0] phc_btt_chain_value;
+  input wire phc_btt_chain_value_one;
+  output wire [DEPTH-1:0] phc_btt_chain_ready_d;
 
   // stage 0 times the latest event, and each stage k takes over the running
   // count of stage k-1 when shifted

@@ -1,13 +1,20 @@
 module phc_btt_timer #(
     parameter integer WIDTH = 8
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             phc_btt_timer_load,
-    input  wire [WIDTH-1:0] phc_btt_timer_value,
-    input  wire             phc_btt_timer_value_one,
-    output wire             phc_btt_timer_ready_d
+    clk,
+    rst_n,
+    phc_btt_timer_load,
+    phc_btt_timer_value,
+    phc_btt_timer_value_one,
+    phc_btt_timer_ready_d
 );
+
+  input wire clk;
+  input wire rst_n;
+  input wire phc_btt_timer_load;
+  input wire [WIDTH-1:0] phc_btt_timer_value;
+  input wire phc_btt_timer_value_one;
+  output wire phc_btt_timer_ready_d;
 
   // a count of 0 or 1 means the dependent command may issue in this cycle
   reg  [WIDTH-1:0] phc_btt_timer_count_q;

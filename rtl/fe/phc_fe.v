@@ -69,8 +69,8 @@ module phc_fe (
   input wire [PHC_ID_W-1:0] phc_axi_awid;
   input wire [PHC_ADDR_W-1:0] phc_axi_awaddr;
   input wire [PHC_LEN_W-1:0] phc_axi_awlen;
-  input wire [2:0] phc_axi_awsize;
-  input wire [1:0] phc_axi_awburst;
+  input wire [PHC_SIZE_W-1:0] phc_axi_awsize;
+  input wire [PHC_BURST_W-1:0] phc_axi_awburst;
   input wire phc_axi_awvalid;
   output wire phc_axi_awready;
 
@@ -84,15 +84,15 @@ module phc_fe (
   output wire phc_axi_wready;
 
   output wire [PHC_ID_W-1:0] phc_axi_bid;
-  output wire [1:0] phc_axi_bresp;
+  output wire [PHC_RESP_W-1:0] phc_axi_bresp;
   output wire phc_axi_bvalid;
   input wire phc_axi_bready;
 
   input wire [PHC_ID_W-1:0] phc_axi_arid;
   input wire [PHC_ADDR_W-1:0] phc_axi_araddr;
   input wire [PHC_LEN_W-1:0] phc_axi_arlen;
-  input wire [2:0] phc_axi_arsize;
-  input wire [1:0] phc_axi_arburst;
+  input wire [PHC_SIZE_W-1:0] phc_axi_arsize;
+  input wire [PHC_BURST_W-1:0] phc_axi_arburst;
   input wire phc_axi_arvalid;
   output wire phc_axi_arready;
 

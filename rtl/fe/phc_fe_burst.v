@@ -30,7 +30,7 @@ module phc_fe_burst #(
   localparam integer PTR_W = 2;
   localparam integer OFS_W = PHC_MEM_TOP_BIT;
   localparam integer WRAP_LEN_W = 4;
-  localparam integer ENTRY_W = ID_W + OFS_W + PHC_LEN_W + 3 + 2 + 1;
+  localparam integer ENTRY_W = ID_W + OFS_W + PHC_LEN_W + PHC_SIZE_W + PHC_BURST_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -39,8 +39,8 @@ module phc_fe_burst #(
   input wire [ID_W-1:0] phc_fe_burst_push_id;
   input wire [PHC_ADDR_W-1:0] phc_fe_burst_push_addr;
   input wire [PHC_LEN_W-1:0] phc_fe_burst_push_len;
-  input wire [2:0] phc_fe_burst_push_size;
-  input wire [1:0] phc_fe_burst_push_type;
+  input wire [PHC_SIZE_W-1:0] phc_fe_burst_push_size;
+  input wire [PHC_BURST_W-1:0] phc_fe_burst_push_type;
   output wire phc_fe_burst_full;
   input wire phc_fe_burst_step;
   output wire phc_fe_burst_valid;
@@ -89,8 +89,8 @@ module phc_fe_burst #(
   wire [ID_W-1:0] phc_fe_burst_head_id;
   wire [OFS_W-1:0] phc_fe_burst_head_addr;
   wire [PHC_LEN_W-1:0] phc_fe_burst_head_len;
-  wire [2:0] phc_fe_burst_head_size;
-  wire [1:0] phc_fe_burst_head_type;
+  wire [PHC_SIZE_W-1:0] phc_fe_burst_head_size;
+  wire [PHC_BURST_W-1:0] phc_fe_burst_head_type;
   wire phc_fe_burst_head_err;
 
   assign {phc_fe_burst_head_id,
@@ -106,8 +106,8 @@ module phc_fe_burst #(
   reg [OFS_W-1:0] phc_fe_burst_addr_q;
   reg [PHC_LEN_W-1:0] phc_fe_burst_rem_q;
   reg [WRAP_LEN_W-1:0] phc_fe_burst_len_q;
-  reg [2:0] phc_fe_burst_size_q;
-  reg [1:0] phc_fe_burst_type_q;
+  reg [PHC_SIZE_W-1:0] phc_fe_burst_size_q;
+  reg [PHC_BURST_W-1:0] phc_fe_burst_type_q;
   reg phc_fe_burst_err_q;
   reg phc_fe_burst_pc_q;
 
@@ -116,8 +116,8 @@ module phc_fe_burst #(
   wire [OFS_W-1:0] phc_fe_burst_cur_addr;
   wire [PHC_LEN_W-1:0] phc_fe_burst_cur_rem;
   wire [WRAP_LEN_W-1:0] phc_fe_burst_cur_len;
-  wire [2:0] phc_fe_burst_cur_size;
-  wire [1:0] phc_fe_burst_cur_type;
+  wire [PHC_SIZE_W-1:0] phc_fe_burst_cur_size;
+  wire [PHC_BURST_W-1:0] phc_fe_burst_cur_type;
   wire phc_fe_burst_cur_err;
   wire phc_fe_burst_head_pc;
 

@@ -50,8 +50,8 @@ module phc_fe_rd (
   input wire [PHC_ID_W-1:0] phc_axi_arid;
   input wire [PHC_ADDR_W-1:0] phc_axi_araddr;
   input wire [PHC_LEN_W-1:0] phc_axi_arlen;
-  input wire [2:0] phc_axi_arsize;
-  input wire [1:0] phc_axi_arburst;
+  input wire [PHC_SIZE_W-1:0] phc_axi_arsize;
+  input wire [PHC_BURST_W-1:0] phc_axi_arburst;
   input wire phc_axi_arvalid;
   output wire phc_axi_arready;
 

@@ -63,8 +63,8 @@ module phc_fe_wr (
   input wire [ID_W-1:0] phc_axi_awid;
   input wire [PHC_ADDR_W-1:0] phc_axi_awaddr;
   input wire [PHC_LEN_W-1:0] phc_axi_awlen;
-  input wire [2:0] phc_axi_awsize;
-  input wire [1:0] phc_axi_awburst;
+  input wire [PHC_SIZE_W-1:0] phc_axi_awsize;
+  input wire [PHC_BURST_W-1:0] phc_axi_awburst;
   input wire phc_axi_awvalid;
   output wire phc_axi_awready;
 
@@ -74,7 +74,7 @@ module phc_fe_wr (
   output wire phc_axi_wready;
 
   output wire [ID_W-1:0] phc_axi_bid;
-  output wire [1:0] phc_axi_bresp;
+  output wire [PHC_RESP_W-1:0] phc_axi_bresp;
   output wire phc_axi_bvalid;
   input wire phc_axi_bready;
 

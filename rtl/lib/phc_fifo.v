@@ -3,16 +3,26 @@ module phc_fifo #(
     parameter integer DEPTH = 4,
     parameter integer PTR_W = 2
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             phc_fifo_push,
-    input  wire [WIDTH-1:0] phc_fifo_push_data,
-    input  wire             phc_fifo_pop,
-    output wire [WIDTH-1:0] phc_fifo_head,
-    output wire             phc_fifo_empty,
-    output wire             phc_fifo_full,
-    output wire [  PTR_W:0] phc_fifo_count
+    clk,
+    rst_n,
+    phc_fifo_push,
+    phc_fifo_push_data,
+    phc_fifo_pop,
+    phc_fifo_head,
+    phc_fifo_empty,
+    phc_fifo_full,
+    phc_fifo_count
 );
+
+  input wire clk;
+  input wire rst_n;
+  input wire phc_fifo_push;
+  input wire [WIDTH-1:0] phc_fifo_push_data;
+  input wire phc_fifo_pop;
+  output wire [WIDTH-1:0] phc_fifo_head;
+  output wire phc_fifo_empty;
+  output wire phc_fifo_full;
+  output wire [PTR_W:0] phc_fifo_count;
 
   reg [WIDTH-1:0] phc_fifo_mem_q[0:DEPTH-1];
   reg [PTR_W-1:0] phc_fifo_rd_ptr_q;

@@ -1,9 +1,14 @@
 module phc_rst_sync (
-    input  wire clk,
-    input  wire phc_rst_n_in,
-    output wire phc_rst_n_out,
-    output wire phc_rst_live
+    clk,
+    phc_rst_n_in,
+    phc_rst_n_out,
+    phc_rst_live
 );
+
+  input wire clk;
+  input wire phc_rst_n_in;
+  output wire phc_rst_n_out;
+  output wire phc_rst_live;
 
   reg phc_rst_meta_q;
   reg phc_rst_out_q;

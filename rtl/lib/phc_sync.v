@@ -2,11 +2,16 @@ module phc_sync #(
     parameter integer WIDTH = 1,
     parameter [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire [WIDTH-1:0] phc_sync_in,
-    output wire [WIDTH-1:0] phc_sync_out
+    clk,
+    rst_n,
+    phc_sync_in,
+    phc_sync_out
 );
+
+  input wire clk;
+  input wire rst_n;
+  input wire [WIDTH-1:0] phc_sync_in;
+  output wire [WIDTH-1:0] phc_sync_out;
 
   reg [WIDTH-1:0] phc_sync_meta_q;
   reg [WIDTH-1:0] phc_sync_out_q;

@@ -46,14 +46,14 @@ module phc_regs (
   input wire phc_apb_psel;
   input wire phc_apb_penable;
   input wire phc_apb_pwrite;
-  input wire [11:0] phc_apb_paddr;
-  input wire [31:0] phc_apb_pwdata;
-  input wire [3:0] phc_apb_pstrb;
+  input wire [PHC_APB_ADDR_W-1:0] phc_apb_paddr;
+  input wire [PHC_APB_DATA_W-1:0] phc_apb_pwdata;
+  input wire [PHC_APB_STRB_W-1:0] phc_apb_pstrb;
   /* verilator lint_off UNUSEDSIGNAL */
   // protection attributes carry no meaning for this slave
-  input wire [2:0] phc_apb_pprot;
+  input wire [PHC_APB_PROT_W-1:0] phc_apb_pprot;
   /* verilator lint_on UNUSEDSIGNAL */
-  output wire [31:0] phc_apb_prdata;
+  output wire [PHC_APB_DATA_W-1:0] phc_apb_prdata;
   output wire phc_apb_pready;
   output wire phc_apb_pslverr;
   output wire [PHC_NUM_POINT*PHC_TBL_W-1:0] phc_regs_tbl;
@@ -77,6 +77,10 @@ module phc_regs (
   input wire [PHC_NUM_PC-1:0] phc_ref_cnt_cont;
 
   localparam integer NUM_CNT = 5;
+  localparam integer ERR_W = 4;
+  localparam integer TBL_BLOCK_W = 2;
+  localparam integer TBL_INDEX_W = 6;
+  localparam integer RST_FIELD_W = 16;
   localparam integer TBL_FIELDS = PHC_TF_MR0;
 
   // table field layout by word index
@@ -160,26 +164,26 @@ module phc_regs (
   // access decode, no transfer completes in reset
   wire phc_regs_access = phc_apb_psel && phc_apb_penable && phc_rst_live;
   wire phc_regs_write = phc_regs_access && phc_apb_pwrite;
-  wire [11:0] phc_regs_addr = phc_apb_paddr;
-  wire [31:0] phc_regs_wdata = phc_apb_pwdata;
-  wire [3:0] phc_regs_strb = phc_apb_pstrb;
+  wire [PHC_APB_ADDR_W-1:0] phc_regs_addr = phc_apb_paddr;
+  wire [PHC_APB_DATA_W-1:0] phc_regs_wdata = phc_apb_pwdata;
+  wire [PHC_APB_STRB_W-1:0] phc_regs_strb = phc_apb_pstrb;
 
   // byte-lane write mask
-  wire [31:0] phc_regs_lanes = {
+  wire [PHC_APB_DATA_W-1:0] phc_regs_lanes = {
     {8{phc_regs_strb[3]}}, {8{phc_regs_strb[2]}}, {8{phc_regs_strb[1]}}, {8{phc_regs_strb[0]}}
   };
   /* verilator lint_off UNUSEDSIGNAL */
   // bits [31:26] belong to no writable field
-  wire [31:0] phc_regs_keep = ~phc_regs_lanes;
-  wire [31:0] phc_regs_set = phc_regs_lanes & phc_regs_wdata;
+  wire [PHC_APB_DATA_W-1:0] phc_regs_keep = ~phc_regs_lanes;
+  wire [PHC_APB_DATA_W-1:0] phc_regs_set = phc_regs_lanes & phc_regs_wdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire phc_regs_aligned = (phc_regs_addr[1:0] == 2'b00);
-  wire [1:0] phc_regs_tbl_block = phc_regs_addr[9:8];
-  wire [5:0] phc_regs_tbl_index = phc_regs_addr[7:2];
+  wire [TBL_BLOCK_W-1:0] phc_regs_tbl_block = phc_regs_addr[9:8];
+  wire [TBL_INDEX_W-1:0] phc_regs_tbl_index = phc_regs_addr[7:2];
   wire phc_regs_tbl_hit = phc_regs_aligned && (phc_regs_addr[11:10] == 2'b00) &&
-      (phc_regs_tbl_block != 2'd0) && (phc_regs_tbl_index < PHC_R_TBL_WORDS[5:0]);
-  wire [1:0] phc_regs_tbl_point = phc_regs_tbl_block - 2'd1;
+      (phc_regs_tbl_block != 2'd0) && (phc_regs_tbl_index < PHC_R_TBL_WORDS[TBL_INDEX_W-1:0]);
+  wire [PHC_POINT_W-1:0] phc_regs_tbl_point = phc_regs_tbl_block - 2'd1;
   wire phc_regs_cnt_hit = phc_regs_aligned && (phc_regs_addr[11:8] == PHC_R_CNT_BASE[11:8]) &&
       (phc_regs_addr[7:5] < PHC_NUM_PC[2:0]) && (phc_regs_addr[4:2] < NUM_CNT[2:0]);
 
@@ -251,8 +255,8 @@ module phc_regs (
   reg [PHC_C_PD_IDLE_W-1:0] phc_regs_pd_idle_q;
   reg [PHC_C_RESET_HOLD_W-1:0] phc_regs_reset_hold_q;
 
-  wire [31:0] phc_regs_map_word = {31'd0, phc_regs_map_mode_q};
-  wire [31:0] phc_regs_ref_ctrl_word = {
+  wire [PHC_APB_DATA_W-1:0] phc_regs_map_word = {31'd0, phc_regs_map_mode_q};
+  wire [PHC_APB_DATA_W-1:0] phc_regs_ref_ctrl_word = {
     15'd0,
     phc_regs_cont_en_q,
     phc_regs_ref_pull_q,
@@ -262,13 +266,15 @@ module phc_regs (
     2'd0,
     phc_regs_ref_mode_q
   };
-  wire [31:0] phc_regs_ref_cont_word = {19'd0, phc_regs_cont_off_q, 3'd0, phc_regs_cont_on_q};
-  wire [31:0] phc_regs_sch_wm_word = {
+  wire [PHC_APB_DATA_W-1:0] phc_regs_ref_cont_word = {
+    19'd0, phc_regs_cont_off_q, 3'd0, phc_regs_cont_on_q
+  };
+  wire [PHC_APB_DATA_W-1:0] phc_regs_sch_wm_word = {
     10'd0, phc_regs_min_batch_q, 2'd0, phc_regs_wm_low_q, 2'd0, phc_regs_wm_high_q
   };
-  wire [31:0] phc_regs_sch_age_word = {20'd0, phc_regs_age_cap_q};
-  wire [31:0] phc_regs_pd_word = {6'd0, phc_regs_pd_idle_q, 15'd0, phc_regs_pd_en_q};
-  wire [31:0] phc_regs_init_word = {12'd0, phc_regs_reset_hold_q};
+  wire [PHC_APB_DATA_W-1:0] phc_regs_sch_age_word = {20'd0, phc_regs_age_cap_q};
+  wire [PHC_APB_DATA_W-1:0] phc_regs_pd_word = {6'd0, phc_regs_pd_idle_q, 15'd0, phc_regs_pd_en_q};
+  wire [PHC_APB_DATA_W-1:0] phc_regs_init_word = {12'd0, phc_regs_reset_hold_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,7 +330,8 @@ module phc_regs (
   genvar h;
   generate
     for (h = 0; h < PHC_NUM_HASH; h = h + 1) begin : gen_hash
-      wire [11:0] phc_regs_hash_addr = PHC_R_HASH_PC + PHC_R_HASH_STRIDE * h[11:0];
+      wire [PHC_APB_ADDR_W-1:0] phc_regs_hash_addr =
+          PHC_R_HASH_PC + PHC_R_HASH_STRIDE * h[PHC_APB_ADDR_W-1:0];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -357,7 +364,7 @@ module phc_regs (
   assign phc_regs_cfg[PHC_C_RESET_HOLD_LSB+:PHC_C_RESET_HOLD_W] = phc_regs_reset_hold_q;
 
   // timing tables, one register per field
-  wire [31:0] phc_regs_tbl_word[0:PHC_NUM_POINT*PHC_R_TBL_BLOCK_WORDS-1];
+  wire [PHC_APB_DATA_W-1:0] phc_regs_tbl_word[0:PHC_NUM_POINT*PHC_R_TBL_BLOCK_WORDS-1];
 
   genvar p;
   genvar f;
@@ -367,18 +374,21 @@ module phc_regs (
         if (f < PHC_R_TBL_WORDS) begin : gen_used
           localparam integer FIELD_LSB = phc_regs_field_lsb(f);
           localparam integer FIELD_W = phc_regs_field_w(f);
-          localparam [11:0] FIELD_ADDR = PHC_R_TBL_BASE + PHC_R_TBL_STRIDE * p + 4 * f;
-          localparam [TBL_FIELDS*16-1:0] POINT_RST = (p == 0) ? PHC_TBL_RST_P0 :
+          localparam [PHC_APB_ADDR_W-1:0] FIELD_ADDR =
+              PHC_R_TBL_BASE + PHC_R_TBL_STRIDE * p + 4 * f;
+          localparam [TBL_FIELDS*RST_FIELD_W-1:0] POINT_RST = (p == 0) ? PHC_TBL_RST_P0 :
               (p == 1) ? PHC_TBL_RST_P1 : PHC_TBL_RST_P2;
 
           // mode-register values have no reset table entry and start at zero
-          localparam [PHC_R_TBL_WORDS*16-1:0] POINT_RST_ALL = {
-            {(PHC_R_TBL_WORDS - TBL_FIELDS) * 16{1'b0}}, POINT_RST
+          localparam [PHC_R_TBL_WORDS*RST_FIELD_W-1:0] POINT_RST_ALL = {
+            {(PHC_R_TBL_WORDS - TBL_FIELDS) * RST_FIELD_W{1'b0}}, POINT_RST
           };
-          localparam [15:0] FIELD_RST = POINT_RST_ALL[16*f+:16];
+          localparam [RST_FIELD_W-1:0] FIELD_RST = POINT_RST_ALL[RST_FIELD_W*f+:RST_FIELD_W];
 
           reg [FIELD_W-1:0] phc_regs_field_q;
-          wire [31:0] phc_regs_field_word = {{(32 - FIELD_W) {1'b0}}, phc_regs_field_q};
+          wire [PHC_APB_DATA_W-1:0] phc_regs_field_word = {
+            {(PHC_APB_DATA_W - FIELD_W) {1'b0}}, phc_regs_field_q
+          };
 
           always @(posedge clk or negedge rst_n) begin
             if (!rst_n) begin
@@ -399,16 +409,16 @@ module phc_regs (
   endgenerate
 
   // sticky errors, set wins over clear
-  reg [3:0] phc_regs_err_q;
-  wire [3:0] phc_regs_err_set = {
+  reg [ERR_W-1:0] phc_regs_err_q;
+  wire [ERR_W-1:0] phc_regs_err_set = {
     phc_regs_error, phc_fe_decerr_pulse, phc_rrp_orphan_pulse[1], phc_rrp_orphan_pulse[0]
   };
-  wire [3:0] phc_regs_err_clear = (phc_regs_wr_ok && (phc_regs_addr == PHC_R_ERR) &&
-      phc_regs_strb[0]) ? phc_regs_wdata[3:0] : 4'd0;
+  wire [ERR_W-1:0] phc_regs_err_clear = (phc_regs_wr_ok && (phc_regs_addr == PHC_R_ERR) &&
+      phc_regs_strb[0]) ? phc_regs_wdata[ERR_W-1:0] : {ERR_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phc_regs_err_q <= 4'd0;
+      phc_regs_err_q <= {ERR_W{1'b0}};
     end else begin
       phc_regs_err_q <= (phc_regs_err_q & ~phc_regs_err_clear) | phc_regs_err_set;
     end
@@ -417,7 +427,7 @@ module phc_regs (
   // refresh counters
   wire phc_regs_cnt_clear = phc_regs_wr_ok && (phc_regs_addr == PHC_R_CNT_CTRL) &&
       phc_regs_strb[0] && phc_regs_wdata[0];
-  wire [31:0] phc_regs_cnt_word[0:PHC_NUM_PC*PHC_R_CNT_BLOCK_WORDS-1];
+  wire [PHC_APB_DATA_W-1:0] phc_regs_cnt_word[0:PHC_NUM_PC*PHC_R_CNT_BLOCK_WORDS-1];
 
   genvar c;
   genvar k;
@@ -433,7 +443,7 @@ module phc_regs (
 
       for (k = 0; k < PHC_R_CNT_BLOCK_WORDS; k = k + 1) begin : gen_cnt
         if (k < NUM_CNT) begin : gen_used
-          reg [31:0] phc_regs_cnt_q;
+          reg [PHC_APB_DATA_W-1:0] phc_regs_cnt_q;
 
           always @(posedge clk or negedge rst_n) begin
             if (!rst_n) begin
@@ -454,7 +464,7 @@ module phc_regs (
   endgenerate
 
   // read data
-  wire [31:0] phc_regs_status_word = {
+  wire [PHC_APB_DATA_W-1:0] phc_regs_status_word = {
     20'd0,
     phc_fpu_state,
     1'b0,
@@ -465,11 +475,11 @@ module phc_regs (
     phc_fpu_init_done,
     phc_fpu_point
   };
-  wire [31:0] phc_regs_debt_word = {
+  wire [PHC_APB_DATA_W-1:0] phc_regs_debt_word = {
     19'd0, phc_ref_debt[PHC_DEBT_W+:PHC_DEBT_W], 3'd0, phc_ref_debt[0+:PHC_DEBT_W]
   };
 
-  reg [31:0] phc_regs_rdata;
+  reg [PHC_APB_DATA_W-1:0] phc_regs_rdata;
   always @(*) begin
     phc_regs_rdata = 32'd0;
     if (phc_regs_tbl_hit) begin

@@ -49,7 +49,7 @@ module phc_rrp (
   input wire [PHC_NUM_PC*PHC_PHY_DATA_W-1:0] phc_phy_rdata;
   output wire [PHC_ID_W-1:0] phc_axi_rid;
   output wire [PHC_AXI_DATA_W-1:0] phc_axi_rdata;
-  output wire [1:0] phc_axi_rresp;
+  output wire [PHC_RESP_W-1:0] phc_axi_rresp;
   output wire phc_axi_rlast;
   output wire phc_axi_rvalid;
   input wire phc_axi_rready;

@@ -1,13 +1,20 @@
 module phc_rrp_arb #(
     parameter integer N = 128
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [N-1:0] phc_rrp_arb_req,
-    input  wire         phc_rrp_arb_enable,
-    output wire [N-1:0] phc_rrp_arb_grant,
-    output wire         phc_rrp_arb_any
+    clk,
+    rst_n,
+    phc_rrp_arb_req,
+    phc_rrp_arb_enable,
+    phc_rrp_arb_grant,
+    phc_rrp_arb_any
 );
+
+  input wire clk;
+  input wire rst_n;
+  input wire [N-1:0] phc_rrp_arb_req;
+  input wire phc_rrp_arb_enable;
+  output wire [N-1:0] phc_rrp_arb_grant;
+  output wire phc_rrp_arb_any;
 
   // inclusive prefix or, log depth
   function [2*N-1:0] prefix_or;

@@ -3,25 +3,25 @@ module phc_rrp_out #(
     parameter integer ID_W   = 8,
     parameter integer DATA_W = 512
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
-    input  wire                phc_rrp_pick_valid_s1,
-    input  wire                phc_rrp_pick_pc_s1,
-    input  wire [  SLOT_W-1:0] phc_rrp_pick_slot_s1,
-    input  wire [    ID_W-1:0] phc_rrp_pick_id_s1,
-    input  wire                phc_rrp_pick_last_s1,
-    input  wire                phc_rrp_pick_err_s1,
-    input  wire [2*DATA_W-1:0] phc_rrp_rd_data,
-    output wire                phc_rrp_room,
-    output wire [    ID_W-1:0] phc_axi_rid,
-    output wire [  DATA_W-1:0] phc_axi_rdata,
-    output wire [         1:0] phc_axi_rresp,
-    output wire                phc_axi_rlast,
-    output wire                phc_axi_rvalid,
-    input  wire                phc_axi_rready,
-    output wire                phc_rrp_free_valid,
-    output wire                phc_rrp_free_pc,
-    output wire [  SLOT_W-1:0] phc_rrp_free_slot
+    clk,
+    rst_n,
+    phc_rrp_pick_valid_s1,
+    phc_rrp_pick_pc_s1,
+    phc_rrp_pick_slot_s1,
+    phc_rrp_pick_id_s1,
+    phc_rrp_pick_last_s1,
+    phc_rrp_pick_err_s1,
+    phc_rrp_rd_data,
+    phc_rrp_room,
+    phc_axi_rid,
+    phc_axi_rdata,
+    phc_axi_rresp,
+    phc_axi_rlast,
+    phc_axi_rvalid,
+    phc_axi_rready,
+    phc_rrp_free_valid,
+    phc_rrp_free_pc,
+    phc_rrp_free_slot
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -29,11 +29,31 @@ module phc_rrp_out #(
   `include "phc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+  input wire phc_rrp_pick_valid_s1;
+  input wire phc_rrp_pick_pc_s1;
+  input wire [SLOT_W-1:0] phc_rrp_pick_slot_s1;
+  input wire [ID_W-1:0] phc_rrp_pick_id_s1;
+  input wire phc_rrp_pick_last_s1;
+  input wire phc_rrp_pick_err_s1;
+  input wire [PHC_NUM_PC*DATA_W-1:0] phc_rrp_rd_data;
+  output wire phc_rrp_room;
+  output wire [ID_W-1:0] phc_axi_rid;
+  output wire [DATA_W-1:0] phc_axi_rdata;
+  output wire [PHC_RESP_W-1:0] phc_axi_rresp;
+  output wire phc_axi_rlast;
+  output wire phc_axi_rvalid;
+  input wire phc_axi_rready;
+  output wire phc_rrp_free_valid;
+  output wire phc_rrp_free_pc;
+  output wire [SLOT_W-1:0] phc_rrp_free_slot;
+
   // three entries cover the pick, the reorder buffer read and the beat on the bus, so the arbiter
   // can decide from registered occupancy alone and still send one beat per cycle
   localparam integer QUEUE_DEPTH = 3;
   localparam integer QUEUE_PTR_W = 2;
-  localparam integer BEAT_W = 1 + SLOT_W + ID_W + 2 + 1 + DATA_W;
+  localparam integer BEAT_W = 1 + SLOT_W + ID_W + PHC_RESP_W + 1 + DATA_W;
 
   reg phc_rrp_free_valid_q;
   reg phc_rrp_free_pc_q;
@@ -50,7 +70,7 @@ module phc_rrp_out #(
 
   wire [DATA_W-1:0] phc_rrp_data_s1 = phc_rrp_pick_err_s1 ? {DATA_W{1'b0}} :
       phc_rrp_rd_data[phc_rrp_pick_pc_s1*DATA_W+:DATA_W];
-  wire [1:0] phc_rrp_resp_s1 = phc_rrp_pick_err_s1 ? PHC_RESP_DECERR : PHC_RESP_OKAY;
+  wire [PHC_RESP_W-1:0] phc_rrp_resp_s1 = phc_rrp_pick_err_s1 ? PHC_RESP_DECERR : PHC_RESP_OKAY;
   wire phc_rrp_beat_accept = !phc_rrp_queue_empty && phc_axi_rready;
 
   assign phc_rrp_beat_s1 = {

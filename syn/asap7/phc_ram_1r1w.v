@@ -4,15 +4,24 @@ module phc_ram_1r1w #(
     parameter integer MASK_W = 1,
     parameter integer ADDR_W = 6
 ) (
-    input  wire              clk,
-    input  wire              phc_ram_we,
-    input  wire [ADDR_W-1:0] phc_ram_waddr,
-    input  wire [ WIDTH-1:0] phc_ram_wdata,
-    input  wire [MASK_W-1:0] phc_ram_wmask,
-    input  wire              phc_ram_re,
-    input  wire [ADDR_W-1:0] phc_ram_raddr,
-    output wire [ WIDTH-1:0] phc_ram_rdata
+    clk,
+    phc_ram_we,
+    phc_ram_waddr,
+    phc_ram_wdata,
+    phc_ram_wmask,
+    phc_ram_re,
+    phc_ram_raddr,
+    phc_ram_rdata
 );
+
+  input wire clk;
+  input wire phc_ram_we;
+  input wire [ADDR_W-1:0] phc_ram_waddr;
+  input wire [WIDTH-1:0] phc_ram_wdata;
+  input wire [MASK_W-1:0] phc_ram_wmask;
+  input wire phc_ram_re;
+  input wire [ADDR_W-1:0] phc_ram_raddr;
+  output wire [WIDTH-1:0] phc_ram_rdata;
 
   localparam integer GROUP_W = WIDTH / MASK_W;
   localparam integer FLOP_BITS = 4096;
