@@ -50,10 +50,10 @@ module phc_fpu (
 
   input wire clk;
   input wire rst_n;
-  input wire [3*PHC_TBL_W-1:0] phc_regs_tbl;
+  input wire [PHC_NUM_POINT*PHC_TBL_W-1:0] phc_regs_tbl;
   input wire [PHC_CFG_W-1:0] phc_regs_cfg;
   input wire phc_regs_switch_req;
-  input wire [1:0] phc_regs_switch_point;
+  input wire [PHC_POINT_W-1:0] phc_regs_switch_point;
   output wire phc_fpu_switch_busy;
   output wire [PHC_TBL_W-1:0] phc_fpu_tbl;
   output wire [PHC_CFG_W-1:0] phc_fpu_cfg;
@@ -64,55 +64,55 @@ module phc_fpu (
   output wire phc_fpu_ref_restart;
   output wire phc_fpu_ref_exit;
   output wire phc_fpu_row_valid;
-  output wire [3:0] phc_fpu_row_type;
-  output wire [14:0] phc_fpu_row_addr;
-  input wire [1:0] phc_btt_pde_ok;
-  input wire [1:0] phc_btt_pdx_ok;
-  input wire [1:0] phc_btt_sre_ok;
-  input wire [1:0] phc_btt_srx_ok;
-  input wire [1:0] phc_btt_mrs_ok;
-  input wire [1:0] phc_btt_prea_ok;
+  output wire [PHC_ROW_TYPE_W-1:0] phc_fpu_row_type;
+  output wire [PHC_ROW_W-1:0] phc_fpu_row_addr;
+  input wire [PHC_NUM_PC-1:0] phc_btt_pde_ok;
+  input wire [PHC_NUM_PC-1:0] phc_btt_pdx_ok;
+  input wire [PHC_NUM_PC-1:0] phc_btt_sre_ok;
+  input wire [PHC_NUM_PC-1:0] phc_btt_srx_ok;
+  input wire [PHC_NUM_PC-1:0] phc_btt_mrs_ok;
+  input wire [PHC_NUM_PC-1:0] phc_btt_prea_ok;
   input wire phc_fe_quiet;
   input wire phc_fe_busy;
   input wire phc_fe_port_valid;
-  input wire [1:0] phc_sch_empty;
-  input wire [1:0] phc_rrp_irf_empty;
-  input wire [9:0] phc_ref_debt;
-  input wire [1:0] phc_ref_claimed;
+  input wire [PHC_NUM_PC-1:0] phc_sch_empty;
+  input wire [PHC_NUM_PC-1:0] phc_rrp_irf_empty;
+  input wire [PHC_NUM_PC*PHC_DEBT_W-1:0] phc_ref_debt;
+  input wire [PHC_NUM_PC-1:0] phc_ref_claimed;
   input wire phc_clk_ack_sync;
-  input wire [1:0] phc_clk_ack_point;
+  input wire [PHC_POINT_W-1:0] phc_clk_ack_point;
   output wire phc_clk_req;
-  output wire [1:0] phc_clk_point;
+  output wire [PHC_POINT_W-1:0] phc_clk_point;
   output wire phc_dev_reset_n;
-  output wire [1:0] phc_fpu_point;
-  output wire [3:0] phc_fpu_state;
+  output wire [PHC_POINT_W-1:0] phc_fpu_point;
+  output wire [PHC_FPU_STATE_W-1:0] phc_fpu_state;
   output wire phc_fpu_init_done;
   output wire phc_fpu_pd;
   output wire phc_fpu_sr;
 
+  localparam [PHC_FPU_STATE_W-1:0] S_INIT_CLOCK = 4'd0;
+  localparam [PHC_FPU_STATE_W-1:0] S_INIT_RESET = 4'd1;
+  localparam [PHC_FPU_STATE_W-1:0] S_INIT_RELEASE = 4'd2;
+  localparam [PHC_FPU_STATE_W-1:0] S_MRS = 4'd3;
+  localparam [PHC_FPU_STATE_W-1:0] S_RUN = 4'd4;
+  localparam [PHC_FPU_STATE_W-1:0] S_DRAIN = 4'd5;
+  localparam [PHC_FPU_STATE_W-1:0] S_PREA = 4'd6;
+  localparam [PHC_FPU_STATE_W-1:0] S_SRE = 4'd7;
+  localparam [PHC_FPU_STATE_W-1:0] S_SR_CLOCK = 4'd8;
+  localparam [PHC_FPU_STATE_W-1:0] S_SRX = 4'd9;
+  localparam [PHC_FPU_STATE_W-1:0] S_PD_ENTER = 4'd10;
+  localparam [PHC_FPU_STATE_W-1:0] S_PD = 4'd11;
 
+  localparam integer HANDSHAKE_W = 2;
+  localparam [HANDSHAKE_W-1:0] HANDSHAKE_IDLE = 2'd0;
+  localparam [HANDSHAKE_W-1:0] HANDSHAKE_WAIT = 2'd1;
+  localparam [HANDSHAKE_W-1:0] HANDSHAKE_DONE = 2'd2;
 
-  localparam [3:0] S_INIT_CLOCK = 4'd0;
-  localparam [3:0] S_INIT_RESET = 4'd1;
-  localparam [3:0] S_INIT_RELEASE = 4'd2;
-  localparam [3:0] S_MRS = 4'd3;
-  localparam [3:0] S_RUN = 4'd4;
-  localparam [3:0] S_DRAIN = 4'd5;
-  localparam [3:0] S_PREA = 4'd6;
-  localparam [3:0] S_SRE = 4'd7;
-  localparam [3:0] S_SR_CLOCK = 4'd8;
-  localparam [3:0] S_SRX = 4'd9;
-  localparam [3:0] S_PD_ENTER = 4'd10;
-  localparam [3:0] S_PD = 4'd11;
+  localparam integer DRAIN_WAIT_W = 2;
+  localparam [DRAIN_WAIT_W-1:0] DRAIN_SETTLE = 2'd3;
+  localparam [PHC_MR_SEL_W-1:0] MR_LAST = 3'd7;
 
-  localparam [1:0] HS_IDLE = 2'd0;
-  localparam [1:0] HS_WAIT = 2'd1;
-  localparam [1:0] HS_DONE = 2'd2;
-
-  localparam [1:0] DRAIN_SETTLE = 2'd3;
-  localparam [2:0] MR_LAST = 3'd7;
-
-  reg [3:0] phc_fpu_state_q;
+  reg [PHC_FPU_STATE_W-1:0] phc_fpu_state_q;
   reg [PHC_TBL_W-1:0] phc_fpu_tbl_q;
   reg [PHC_CFG_W-1:0] phc_fpu_cfg_q;
   reg [PHC_POINT_W-1:0] phc_fpu_point_q;
@@ -130,11 +130,11 @@ module phc_fpu (
   reg phc_fpu_sr_q;
   reg phc_fpu_clk_req_q;
   reg [PHC_POINT_W-1:0] phc_fpu_clk_point_q;
-  reg [1:0] phc_fpu_hs_q;
+  reg [HANDSHAKE_W-1:0] phc_fpu_handshake_q;
   reg [PHC_C_RESET_HOLD_W-1:0] phc_fpu_hold_cnt_q;
-  reg [2:0] phc_fpu_mr_idx_q;
+  reg [PHC_MR_SEL_W-1:0] phc_fpu_mr_idx_q;
   reg phc_fpu_mr_done_q;
-  reg [1:0] phc_fpu_drain_wait_q;
+  reg [DRAIN_WAIT_W-1:0] phc_fpu_drain_wait_q;
   reg phc_fpu_drain_q;
   reg phc_fpu_stop_q;
   reg phc_fpu_idle_q;
@@ -177,11 +177,12 @@ module phc_fpu (
   // clock-change handshake
   // the acknowledge point skips the synchronizer because it is read only in the first cycle of a
   // request in which the synchronized acknowledge is high, a cycle or more after the point settled
-  wire phc_fpu_hs_state = (phc_fpu_state_q == S_INIT_CLOCK) || (phc_fpu_state_q == S_SR_CLOCK);
-  wire phc_fpu_hs_allowed = (phc_fpu_state_q == S_INIT_CLOCK) || (&phc_btt_srx_ok);
-  wire phc_fpu_hs_grant = phc_fpu_hs_state && (phc_fpu_hs_q == HS_WAIT) && phc_clk_ack_sync &&
-      (phc_clk_ack_point == phc_fpu_clk_point_q);
-  wire phc_fpu_hs_finish = phc_fpu_hs_state && (phc_fpu_hs_q == HS_DONE) && !phc_clk_ack_sync;
+  wire phc_fpu_in_handshake = (phc_fpu_state_q == S_INIT_CLOCK) || (phc_fpu_state_q == S_SR_CLOCK);
+  wire phc_fpu_handshake_allowed = (phc_fpu_state_q == S_INIT_CLOCK) || (&phc_btt_srx_ok);
+  wire phc_fpu_handshake_grant = phc_fpu_in_handshake && (phc_fpu_handshake_q == HANDSHAKE_WAIT) &&
+      phc_clk_ack_sync && (phc_clk_ack_point == phc_fpu_clk_point_q);
+  wire phc_fpu_handshake_finish = phc_fpu_in_handshake && (phc_fpu_handshake_q == HANDSHAKE_DONE) &&
+      !phc_clk_ack_sync;
 
   reg [PHC_TBL_W-1:0] phc_fpu_tbl_sel;
   always @(*) begin
@@ -253,7 +254,7 @@ module phc_fpu (
       phc_fpu_sr_q <= 1'b0;
       phc_fpu_clk_req_q <= 1'b0;
       phc_fpu_clk_point_q <= {PHC_POINT_W{1'b0}};
-      phc_fpu_hs_q <= HS_IDLE;
+      phc_fpu_handshake_q <= HANDSHAKE_IDLE;
       phc_fpu_hold_cnt_q <= {PHC_C_RESET_HOLD_W{1'b0}};
       phc_fpu_mr_idx_q <= 3'd0;
       phc_fpu_mr_done_q <= 1'b0;
@@ -269,30 +270,30 @@ module phc_fpu (
       end
 
       // request rises only after the acknowledge is seen low, so a stale one is never taken
-      if (phc_fpu_hs_state) begin
-        case (phc_fpu_hs_q)
-          HS_IDLE: begin
-            if (!phc_clk_ack_sync && phc_fpu_hs_allowed) begin
-              phc_fpu_clk_req_q <= 1'b1;
-              phc_fpu_hs_q <= HS_WAIT;
+      if (phc_fpu_in_handshake) begin
+        case (phc_fpu_handshake_q)
+          HANDSHAKE_IDLE: begin
+            if (!phc_clk_ack_sync && phc_fpu_handshake_allowed) begin
+              phc_fpu_clk_req_q   <= 1'b1;
+              phc_fpu_handshake_q <= HANDSHAKE_WAIT;
             end
           end
-          HS_WAIT: begin
+          HANDSHAKE_WAIT: begin
             if (phc_clk_ack_sync) begin
-              phc_fpu_clk_req_q <= 1'b0;
-              phc_fpu_hs_q <= phc_fpu_hs_grant ? HS_DONE : HS_IDLE;
+              phc_fpu_clk_req_q   <= 1'b0;
+              phc_fpu_handshake_q <= phc_fpu_handshake_grant ? HANDSHAKE_DONE : HANDSHAKE_IDLE;
             end
           end
           default: begin
             if (!phc_clk_ack_sync) begin
-              phc_fpu_hs_q <= HS_IDLE;
+              phc_fpu_handshake_q <= HANDSHAKE_IDLE;
             end
           end
         endcase
       end
 
       // configuration load
-      if (phc_fpu_hs_grant) begin
+      if (phc_fpu_handshake_grant) begin
         phc_fpu_tbl_q   <= phc_fpu_tbl_sel;
         phc_fpu_cfg_q   <= phc_regs_cfg;
         phc_fpu_point_q <= phc_fpu_clk_point_q;
@@ -300,7 +301,7 @@ module phc_fpu (
 
       case (phc_fpu_state_q)
         S_INIT_CLOCK: begin
-          if (phc_fpu_hs_finish) begin
+          if (phc_fpu_handshake_finish) begin
             phc_fpu_hold_cnt_q <= phc_fpu_reset_hold;
             phc_fpu_state_q <= S_INIT_RESET;
           end
@@ -324,8 +325,8 @@ module phc_fpu (
           phc_fpu_state_q <= S_MRS;
         end
 
-        // the schedulers stay held for tMRD after MR7, so a claim raised at the start of refresh finds
-        // every command allowed
+        // the schedulers stay held for tMRD after MR7, so a claim raised at the start of refresh
+        // finds every command allowed
         S_MRS: begin
           if (phc_fpu_mr_done_q) begin
             if (&phc_btt_mrs_ok) begin
@@ -391,7 +392,7 @@ module phc_fpu (
         end
 
         S_SR_CLOCK: begin
-          if (phc_fpu_hs_finish) begin
+          if (phc_fpu_handshake_finish) begin
             phc_fpu_state_q <= S_SRX;
           end
         end
