@@ -482,6 +482,11 @@ with the polled DEBT, plus the ticks that can fall between the poll and the REF,
 continuous mode possibly on. Each test counts the DEBT samples in which a REF was permitted, the debt was
 below the claim level and the target was queued and closed, and fails if there are none.
 
+``probe4_pending_drain`` starts each trial only after every write of its busy bank has taken its column
+command, because the B response comes at posting and an idle port can still leave units in the write
+queue. With at most two units of that bank in the block at the CTRL write, each a row miss, SRE must
+follow the CTRL write within 3 × tRC + (P + 2) × tRFCpb + 200 cycles.
+
 With the reset configuration no claim is raised during power-down, because the debt reaches one, which ends
 power-down, long before the claim level of 7. The tests ``pd_claim_point0``, ``pd_claim_point1`` and
 ``pd_claim_point2`` set P to 2, so the claim level is one and the tick that takes the debt to one during an

@@ -21,9 +21,10 @@
   int probe4_streams;
   int probe4_row_base;
 
-  // column commands per bank of PC0, seen on the bus
+  // column commands per bank of PC0, seen on the bus, and write units sent to each bank
   int probe4_columns[16];
   int probe4_outstanding[16];
+  int probe4_writes[16];
 
   // Row misses to one bank, each unit on another row so that every one needs its own ACT. A write
   // is surely in its queue from its B handshake, so the busy bank takes writes, and its stream
@@ -47,6 +48,7 @@
         queue_burst(burst);
         live.push_back(burst);
         sent++;
+        if (s.write) probe4_writes[s.bank]++;
         if (s.gap != 0) repeat ($urandom_range(s.gap)) @(posedge clk);
       end
       @(posedge clk);
@@ -464,6 +466,13 @@
   // busy bank is the target and its REF is withheld. Then either the traffic stops and
   // power-down must follow once the block is idle (Frequency switch and power states, Idle
   // power-down), or a switch to the active point is started and its drain must complete.
+  //
+  // A drain trial ends only when every write of the busy bank has its column command. The B
+  // response comes once a unit is posted, so the port goes idle with units still queued, and a
+  // stream restarted over them would add its depth to the queue in every trial. At the CTRL write
+  // at most depth units of the busy bank are then in the block, each a row miss, so SRE must follow
+  // within depth + 1 tRC, P + 2 REFpb at tRFCpb for the debt and the ticks of the drain, and 200
+  // cycles for PREA and the registered decisions.
   task automatic probe4_pending(bit switch_drain);
     string label = switch_drain ? "probe4_pending_drain" : "probe4_pending_pd";
     phc_dev_pkg::phc_timing_t t;
@@ -472,15 +481,20 @@
     int pd_idle = 8;
     int hits = 0;
     int longest = 0;
+    int post = 8;
     int bound;
+    int drain_bound;
+    int unissued_base;
     probe4_row_base = $urandom_range(1000, 20000);
     probe4_last_refpb = -1;
     backpressure(0, 100);
     probe4_table(PROBE4_HOLD_RC);
-    probe4_config(int'(PHC_REF_PER_BANK), 0, 8, 4, 0, 6, 1, !switch_drain, pd_idle);
+    probe4_config(int'(PHC_REF_PER_BANK), 0, post, 4, 0, 6, 1, !switch_drain, pd_idle);
     t = sched_table();
     bound = 9 * (t.refi_pb - 1) + pd_idle + t.pd + 200;
     list.push_back(probe4_make(0, bank, 1'b1, 2));
+    drain_bound = (list[0].depth + 1) * t.rc + (post + 2) * t.rfc_pb + 200;
+    unissued_base = probe4_writes[bank] - probe4_columns[bank];
     for (int trial = 0; trial < 12; trial++) begin
       longint stop_at;
       longint waited;
@@ -500,6 +514,10 @@
       if (switch_drain) begin
         bit [31:0] debt;
         int seen_sre = probe4_sre_count;
+        int unissued;
+        int drained = 0;
+        longint sre_after;
+        longint settled = 0;
         apb_read(PHC_R_DEBT, debt);
         sched_log.delete();
         sched_log_on = 1'b1;
@@ -513,6 +531,7 @@
             probe4_freeze_watch = 1'b0;
           end
         join_none
+        unissued = probe4_writes[bank] - probe4_columns[bank] - unissued_base;
         switch_point(int'(point));
         sched_log_on = 1'b0;
         check(probe4_frozen_handshakes == 0, $sformatf(
@@ -520,10 +539,25 @@
               label, trial, probe4_frozen_handshakes));
         if (trial == 0 || trial == 11) probe4_dump(label, 0, stop_at, probe4_sre_at);
         if (int'(cycle_count - stop_at) > longest) longest = int'(cycle_count - stop_at);
-        $display("%s trial %0d: withheld %0d, DEBT %h, %0d handshakes in the freeze, SRE %0d cycles after the CTRL write, switch done after %0d",
-                 label, trial, withheld, debt, probe4_frozen_handshakes, probe4_sre_count != seen_sre ? probe4_sre_at - stop_at : -1,
-                 cycle_count - stop_at);
+        foreach (sched_log[i])
+        if (sched_log[i].pc == 0 && sched_log[i].kind >= SCHED_COL && sched_log[i].bank == bank &&
+            sched_log[i].cycle >= probe4_ctrl_at && sched_log[i].cycle <= probe4_sre_at)
+          drained++;
+        sre_after = probe4_sre_count != seen_sre ? probe4_sre_at - probe4_ctrl_at : -1;
+        $display("%s trial %0d: withheld %0d, DEBT %h, %0d units of bank %0d unissued before the CTRL write, %0d issued in the drain, %0d handshakes in the freeze, SRE %0d cycles after the CTRL write, switch done after %0d",
+                 label, trial, withheld, debt, unissued, bank, drained, probe4_frozen_handshakes,
+                 sre_after, cycle_count - stop_at);
+        check(sre_after >= 0 && sre_after <= drain_bound, $sformatf(
+              "%s trial %0d: SRE %0d cycles after the CTRL write, bound %0d", label, trial, sre_after,
+              drain_bound));
         probe4_end();
+        while (probe4_writes[bank] - probe4_columns[bank] != unissued_base && settled < 64'(SWITCH_TIMEOUT)) begin
+          @(posedge clk);
+          settled++;
+        end
+        check(probe4_writes[bank] - probe4_columns[bank] == unissued_base, $sformatf(
+              "%s trial %0d: %0d writes of bank %0d without a column command %0d cycles after the port went idle",
+              label, trial, probe4_writes[bank] - probe4_columns[bank] - unissued_base, bank, settled));
       end else begin
         probe4_end();
         seen = probe4_pde_count;
