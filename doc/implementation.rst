@@ -342,7 +342,8 @@ from those abstracts, with its power grid and its own routing on M6 and up, so b
 Synthesis reads the queues from the abstracts' liberty files, and its slang frontend does not compare a
 liberty pin's width with the RTL port. Before the scheduler's run, ``scripts/run_pnr.sh`` therefore
 elaborates each queue with Yosys and compares every port's name, direction and width with the pins and buses
-of both liberty files (``scripts/check_abstract.py``). A difference or a missing file stops the scheduler's
+of both liberty files (``scripts/check_abstract.py``). The supply pins VDD and VSS, which the timing model
+writes as plain input pins, are left out of the comparison. A difference or a missing file stops the scheduler's
 run, which ``runs.log`` records, and makes ``make pnr`` fail.
 
 Hold is repaired after clock tree synthesis by ``syn/asap7/cts_repair.tcl``, with a 10 ps margin because

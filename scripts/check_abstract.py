@@ -6,6 +6,10 @@ import sys
 TOKEN = re.compile(r'\s*(?:("(?:[^"\\]|\\.)*")|([{}();:,])|([^\s{}();:,"]+))')
 
 
+# the timing model lists the block's supply pins as plain input pins, and the RTL has no such ports
+POWER_PINS = ("VDD", "VSS")
+
+
 class LibertyError(Exception):
     pass
 
@@ -88,6 +92,8 @@ def liberty_ports(path, cell_name):
             if bus_type not in widths:
                 raise LibertyError("bus %s has unknown type %s" % (group["name"], bus_type))
             ports[group["name"]] = [direction, widths[bus_type]]
+        elif group["kind"] == "pin" and group["name"] in POWER_PINS:
+            continue
         elif group["kind"] == "pin":
             # a bit-blasted port counts its bits
             bit = re.match(r"(.+)\[(\d+)\]$", group["name"])
