@@ -339,6 +339,7 @@ The scheduler is too large to route in one run on a 24 GB machine. Each of its t
 module of its own (``phc_sch_rq`` with 64 entries and ``phc_sch_wq`` with 32), laid out as a block that
 routes on M2 to M5 and written out as an abstract. The scheduler's run takes the two queues as hard macros
 from those abstracts, with its power grid and its own routing on M6 and up, so both queue runs come first.
+The core rings of that power grid need a core margin of 2 µm.
 Synthesis reads the queues from the abstracts' liberty files, and its slang frontend does not compare a
 liberty pin's width with the RTL port. Before the scheduler's run, ``scripts/run_pnr.sh`` therefore
 elaborates each queue with Yosys and compares every port's name, direction and width with the pins and buses

@@ -72,6 +72,8 @@ endif
 # the queues are hard macros from their own runs (PHC_QUEUE_DIR)
 ifeq ($(PHC_UNIT),phc_sch)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+# the M5 and M6 core rings of that grid need about 1.7 um between core and die edge
+export CORE_MARGIN = 2
 PHC_QUEUES = $(foreach q,phc_sch_rq phc_sch_wq,$(PHC_QUEUE_DIR)/$(q)/results/asap7/$(q)/base/$(q))
 export ADDITIONAL_LEFS += $(addsuffix .lef,$(PHC_QUEUES))
 export ADDITIONAL_LIBS += $(addsuffix _WC.lib,$(PHC_QUEUES))
