@@ -385,15 +385,21 @@ module phc_sch (
       phc_sch_row_win_type == PHC_ROW_REFAB || phc_sch_row_win_type == PHC_ROW_SRE);
   wire phc_sch_row_closes_bank = phc_sch_row_win && (phc_sch_row_win_type == PHC_ROW_PRE ||
       phc_sch_row_win_type == PHC_ROW_REFPB);
-  wire [PHC_NUM_BANK-1:0] phc_sch_close_now = {PHC_NUM_BANK{phc_sch_row_closes_all}} |
-      (phc_sch_row_closes_bank ? (BANK_ONE << phc_sch_row_win_bank) : {PHC_NUM_BANK{1'b0}}) |
-      ((phc_sch_col_win && phc_sch_col_win_ap) ? (BANK_ONE << phc_sch_col_win_bank) :
-       {PHC_NUM_BANK{1'b0}});
+  wire [PHC_NUM_BANK-1:0] phc_sch_row_close_now = {PHC_NUM_BANK{phc_sch_row_closes_all}} |
+      (phc_sch_row_closes_bank ? (BANK_ONE << phc_sch_row_win_bank) : {PHC_NUM_BANK{1'b0}});
   wire phc_sch_act_now = phc_sch_row_win && phc_sch_row_win_type == PHC_ROW_ACT &&
       phc_sch_row_win_bank == phc_sch_ins_bank;
+  wire phc_sch_open_hit = phc_btt_bank_open[phc_sch_ins_bank] &&
+      phc_btt_bank_row[phc_sch_ins_bank*PHC_ROW_W+:PHC_ROW_W] == phc_sch_ins_row;
+
+  // The auto-precharge of this cycle's column is compared against the insert bank in each queue
+  // and applied last, because the column pick settles late in the cycle.
+  wire phc_sch_rd_ap_ins = phc_sch_rq_col_valid && phc_sch_rq_col_ap &&
+      phc_sch_rq_col_bank == phc_sch_ins_bank;
+  wire phc_sch_wr_ap_ins = phc_sch_wq_col_ap && phc_sch_wq_col_bank == phc_sch_ins_bank;
+  wire phc_sch_col_ap_ins = phc_sch_wq_col_valid ? phc_sch_wr_ap_ins : phc_sch_rd_ap_ins;
   wire phc_sch_ins_flag = phc_sch_act_now ? (phc_sch_row_win_addr == phc_sch_ins_row) :
-      (!phc_sch_close_now[phc_sch_ins_bank] && phc_btt_bank_open[phc_sch_ins_bank] &&
-       phc_btt_bank_row[phc_sch_ins_bank*PHC_ROW_W+:PHC_ROW_W] == phc_sch_ins_row);
+      (phc_sch_open_hit && !phc_sch_row_close_now[phc_sch_ins_bank] && !phc_sch_col_ap_ins);
 
   // links to the youngest matching write
   wire phc_sch_wr_issue = phc_sch_wq_col_valid;
