@@ -449,6 +449,10 @@ Refresh
      - ``ref_rowhit_hold``, ``ref_hot_max_wait``, ``insert_race``, progress proofs (``make formal``, tasks
        progress_pb and progress_ab)
      - ``cg_ref_command``, ``cg_ref_force``
+   * - Forced PRE or PREA in the first cycle from the column stop that timing allows, and the REF after it
+       in its first allowed cycle, per-bank with REFWAIT at reset, 0 and 1, and all-bank
+     - ``ref_close_earliest`` (the column stop read from the force mask)
+     - ``cg_ref_force``
    * - Continuous mode with hysteresis
      - ``refresh_counters_match``
      - ``cg_ref_cont``

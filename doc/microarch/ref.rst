@@ -65,10 +65,14 @@ request that became a claim is never withdrawn for a queued bank. A withheld or 
 neither the debt nor the round record, because both count only granted refreshes.
 
 While claimed, the wait counter runs down. When it expires the force mask is set, which stops column
-commands to the target in the same cycle it reaches the scheduler. A claimed target that is still open then
-gets an urgent PRE (PREA in all-bank mode), and a closed one an urgent REF. A request whose target changes
-state before the grant (a REF whose bank was opened, or a close whose bank the scheduler closed) is
-withdrawn and reissued. A granted REF ends the claim and updates the round record.
+commands to the target in the same cycle it reaches the scheduler. A target that is open in the cycle the
+force is decided gets an urgent PRE (PREA in all-bank mode) at the same edge as the force mask, so the
+scheduler can grant it in the first cycle without column commands. The tracker's precharge readiness of that
+cycle already counts a column command of the cycle before. With REFWAIT zero the claim and the force start
+together, and an open target gets the close request with them. A closed target gets an urgent REF. A
+request whose target changes state before the grant (a REF whose bank was opened, or a close whose bank the
+scheduler closed) is withdrawn and reissued. A granted close is followed by the REF request in the next
+cycle, and a granted REF ends the claim and updates the round record.
 
 Counter pulses go to the register file for each REFab, REFpb, refresh PRE or PREA, pull-in (a REF that
 leaves the debt below zero) and entry into continuous mode.
@@ -91,8 +95,19 @@ power unit: it rises only with a restart while refresh is stopped, never overlap
 ends in the cycle that input rises. Its length is left free. The refresh checker asserts the same sequence
 in simulation.
 
+Its claim task also states that a forced target already open in the cycle before has its close requested.
+With the harness's scheduler contract, which grants every urgent request whose timing is met, the close is
+therefore granted in the first forced cycle that its precharge timing allows. The refresh checker asserts
+the same rule in simulation.
+
 Known limits
 ------------
 
 The tick is suppressed when the debt is at its largest representable value, which happens only when the
 register constraints are broken. Mode value 3 behaves as off.
+
+With REFWAIT zero, a claim whose target the scheduler activates in the deciding cycle sees the target
+closed and requests a REF, which is withdrawn in the first forced cycle. The close then comes one cycle
+after the column stop. Only a table with tRAS of one allows a PRE that early, because the ACT lies one
+cycle before the stop. Reading the scheduler's row pick in the deciding cycle would avoid this, at the
+cost of a combinational path from the scheduler into the engine.

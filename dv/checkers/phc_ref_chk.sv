@@ -54,7 +54,6 @@ module phc_ref_chk (
   input logic [PHC_T_REFIAB_W-1:0] phc_ref_last_half_q;
 
   logic [11:0] phc_chk_claim_age_q;
-  logic [PHC_NUM_BANK-1:0] phc_chk_force_past_q;
   logic phc_chk_exit_past_q;
   logic phc_chk_run_past_q;
 
@@ -95,12 +94,10 @@ module phc_ref_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phc_chk_claim_age_q  <= '0;
-      phc_chk_force_past_q <= '0;
-      phc_chk_exit_past_q  <= 1'b0;
-      phc_chk_run_past_q   <= 1'b0;
+      phc_chk_claim_age_q <= '0;
+      phc_chk_exit_past_q <= 1'b0;
+      phc_chk_run_past_q  <= 1'b0;
     end else begin
-      phc_chk_force_past_q <= phc_ref_force;
       phc_chk_exit_past_q <= phc_fpu_ref_exit;
       phc_chk_run_past_q <= phc_fpu_ref_run;
       phc_chk_claim_age_q <= !phc_chk_claimed ? '0 :
@@ -192,11 +189,17 @@ module phc_ref_chk (
   ));
 
 
-  // a close is requested only for a bank already forced in the cycle before
+  // a close is requested only for a force-closed bank
   a_close_forced :
   assert property (@(posedge clk) disable iff (!rst_n)
       phc_ref_req_valid && !phc_chk_is_ref |->
-      (phc_chk_all ? (&phc_chk_force_past_q) : phc_chk_force_past_q[phc_chk_target]));
+      (phc_chk_all ? (&phc_ref_force) : phc_ref_force[phc_chk_target]));
+
+  // a forced bank open since the cycle before has its close requested
+  a_close_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (phc_ref_force & phc_btt_bank_open & $past(phc_btt_bank_open)) != '0 |->
+      phc_ref_req_valid && !phc_chk_is_ref);
 
 endmodule
 

@@ -1927,6 +1927,208 @@
     end
   endtask
 
+  // forced close at the earliest cycle
+  typedef struct {
+    longint cycle;
+    int pc;
+    logic [15:0] banks;
+  } sched_force_t;
+
+  bit sched_close_log_on;
+  longint sched_close_log_start;
+  longint sched_close_log_end;
+  sched_force_t sched_forces[$];
+  sched_event_t sched_bus[$];
+  logic [15:0] sched_force_past[2] = '{16'h0, 16'h0};
+
+  always @(posedge clk) sched_close_watch();
+
+  // The force is sampled with the bus, so a force first seen at cycle s stops the column commands
+  // on the bus from s + 1, the scheduler's output register lying between.
+  function automatic void sched_close_watch();
+    logic [15:0] force_now[2];
+    force_now[0] = u_dut.g_pc[0].phc_ref_force;
+    force_now[1] = u_dut.g_pc[1].phc_ref_force;
+    for (int pc = 0; pc < 2; pc++) begin
+      if (sched_close_log_on && dev_reset_n === 1'b1) begin
+        if ((force_now[pc] & ~sched_force_past[pc]) != '0)
+          sched_forces.push_back('{cycle_count, pc, force_now[pc] & ~sched_force_past[pc]});
+        if (row_valid[pc] === 1'b1)
+          sched_bus.push_back('{cycle_count, pc, int'(row_type[pc*4+:4]),
+                                int'({row_bg[pc*2+:2], row_ba[pc*2+:2]})});
+        if (col_valid[pc] === 1'b1)
+          sched_bus.push_back('{cycle_count, pc, SCHED_COL + int'(col_type[pc*2+:2]),
+                                int'({col_bg[pc*2+:2], col_ba[pc*2+:2]})});
+      end
+      sched_force_past[pc] = force_now[pc];
+    end
+  endfunction
+
+  function automatic longint sched_later(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // first cycle from which the timing rules let bank b be precharged, from the bus before cycle
+  function automatic longint sched_pre_ready(int pc, int b, longint cycle,
+                                             phc_dev_pkg::phc_timing_t t);
+    longint ready = 0;
+    foreach (sched_bus[i]) begin
+      sched_event_t e = sched_bus[i];
+      if (e.cycle >= cycle) break;
+      if (e.pc != pc || e.bank != b) continue;
+      if (e.kind == int'(PHC_ROW_ACT)) ready = sched_later(ready, e.cycle + 64'(t.ras));
+      if (e.kind == SCHED_COL + int'(PHC_COL_RD) || e.kind == SCHED_COL + int'(PHC_COL_RDA))
+        ready = sched_later(ready, e.cycle + 64'(t.rtp));
+      if (e.kind == SCHED_COL + int'(PHC_COL_WR) || e.kind == SCHED_COL + int'(PHC_COL_WRA))
+        ready = sched_later(ready, e.cycle + 64'(t.wl + 2 + t.wr));
+    end
+    return ready;
+  endfunction
+
+  // first cycle after the close from which the timing rules allow the REFpb of bank b or the REFab
+  function automatic longint sched_ref_ready(int pc, int b, bit all_bank, longint close,
+                                             phc_dev_pkg::phc_timing_t t);
+    longint ready = close + 64'(t.rp);
+    longint reach = 64'(t.rfc_ab + t.rfc_pb + t.rrefd + t.rrd_s);
+    sched_event_t rows[$];
+    foreach (sched_bus[i])
+    if (sched_bus[i].pc == pc && sched_bus[i].kind < SCHED_COL &&
+        sched_bus[i].cycle + reach >= close && sched_bus[i].cycle < close + 1000)
+      rows.push_back(sched_bus[i]);
+    for (longint c = close + 1; c < close + 1000; c++) begin
+      bit met = (c >= ready);
+      foreach (rows[i]) begin
+        if (rows[i].cycle >= c) break;
+        if (rows[i].kind == int'(PHC_ROW_REFAB) && c - rows[i].cycle < 64'(t.rfc_ab)) met = 1'b0;
+        if (!all_bank && rows[i].kind == int'(PHC_ROW_ACT) && rows[i].bank != b &&
+            c - rows[i].cycle < 64'(t.rrd_s))
+          met = 1'b0;
+        if (!all_bank && rows[i].kind == int'(PHC_ROW_REFPB) &&
+            c - rows[i].cycle < 64'((rows[i].bank == b) ? t.rfc_pb : t.rrefd))
+          met = 1'b0;
+      end
+      if (met) return c;
+    end
+    return SCHED_NONE;
+  endfunction
+
+  // For every force, the bank's PRE (PREA in all-bank mode) must come exactly at the later of the
+  // column stop and the precharge timing of the bus history, because no power unit command takes
+  // the bus here (Interface specification, Opportunistic refresh and claims). The REF must then
+  // come at the first cycle its own timing allows.
+  function automatic void sched_close_check(string label, bit all_bank, int min_closes,
+                                            phc_dev_pkg::phc_timing_t t);
+    int closes = 0;
+    int at_stop = 0;
+    int closed_before = 0;
+    int last_column = 0;
+    foreach (sched_forces[f]) begin
+      sched_force_t force_event = sched_forces[f];
+      int pc = force_event.pc;
+      int b = 0;
+      longint stop = force_event.cycle + 1;
+      longint close = SCHED_NONE;
+      longint refresh = SCHED_NONE;
+      longint earliest = stop;
+      if (force_event.cycle < sched_close_log_start + 200 ||
+          force_event.cycle > sched_close_log_end - 400)
+        continue;
+      for (int k = 15; k >= 0; k--) if (force_event.banks[k]) b = k;
+      check(all_bank ? (force_event.banks == 16'hffff) : ($countones(force_event.banks) == 1),
+            $sformatf("%s: PC%0d force of banks %h at %0d", label, pc, force_event.banks,
+                      force_event.cycle));
+
+      // the close and the REF that follow the stop
+      foreach (sched_bus[i]) begin
+        sched_event_t e = sched_bus[i];
+        bit on_bank = all_bank || (e.bank == b);
+        if (e.pc != pc || e.cycle < stop - 1) continue;
+        if (e.cycle == stop - 1) begin
+          if (e.kind >= SCHED_COL && on_bank) last_column++;
+          continue;
+        end
+        if (e.kind >= SCHED_COL && on_bank && refresh == SCHED_NONE)
+          fail($sformatf("%s: PC%0d column command to bank %0d at %0d, columns stopped at %0d",
+                         label, pc, e.bank, e.cycle, stop));
+        if (close == SCHED_NONE && refresh == SCHED_NONE &&
+            (all_bank ? (e.kind == int'(PHC_ROW_PREA)) :
+                        (e.kind == int'(PHC_ROW_PRE) && on_bank)))
+          close = e.cycle;
+        if (refresh == SCHED_NONE &&
+            (all_bank ? (e.kind == int'(PHC_ROW_REFAB)) :
+                        (e.kind == int'(PHC_ROW_REFPB) && on_bank))) begin
+          refresh = e.cycle;
+          break;
+        end
+      end
+      if (refresh == SCHED_NONE) begin
+        fail($sformatf("%s: PC%0d no REF after the force at %0d", label, pc, force_event.cycle));
+        continue;
+      end
+      if (close == SCHED_NONE) begin
+        closed_before++;
+        continue;
+      end
+
+      for (int k = 0; k < 16; k++)
+      if (force_event.banks[k]) earliest = sched_later(earliest, sched_pre_ready(pc, k, stop, t));
+      closes++;
+      if (close == stop) at_stop++;
+      check(close == earliest, $sformatf(
+            "%s: PC%0d %s at %0d, columns stopped at %0d and timing allows it from %0d",
+            label, pc, all_bank ? "PREA" : $sformatf("PRE of bank %0d", b), close, stop,
+            earliest));
+      begin
+        longint ready = sched_ref_ready(pc, b, all_bank, close, t);
+        check(refresh == ready, $sformatf(
+              "%s: PC%0d REF at %0d after the close at %0d, timing allows it from %0d", label,
+              pc, refresh, close, ready));
+      end
+    end
+    $display("%s: %0d forces, %0d forced closes (%0d at the column stop), %0d targets closed before, %0d with a column in the last cycle",
+             label, sched_forces.size(), closes, at_stop, closed_before, last_column);
+    check(closes >= min_closes && at_stop >= min_closes / 2, $sformatf(
+          "%s: %0d forced closes, %0d of them at the column stop, expected at least %0d and %0d",
+          label, closes, at_stop, min_closes, min_closes / 2));
+  endfunction
+
+  task automatic sched_close_phase(string label, bit all_bank, int refwait, int cycles,
+                                   int min_closes);
+    int mode = all_bank ? int'(PHC_REF_ALL_BANK) : int'(PHC_REF_PER_BANK);
+    phc_dev_pkg::phc_timing_t t;
+    table_write(int'(point), PHC_TF_REFWAIT, refwait);
+    sched_load(mode, 0, 1, 0, 0, 1, 0);
+    check_rules(label, mode, 1, 0, 1'b0);
+    t = sched_table();
+
+    sched_forces.delete();
+    sched_bus.delete();
+    sched_close_log_start = cycle_count;
+    sched_close_log_on = 1'b1;
+    for (int pc = 0; pc < 2; pc++)
+    for (int b = 0; b < 16; b++)
+    sched_stream_start(b % 5 == 4, 8'(pc * 16 + b), pc, b / 4, b % 4, $urandom_range(32767),
+                       3, 0);
+    repeat (cycles) @(posedge clk);
+    sched_stream_end();
+    wait_idle();
+    repeat (200) @(posedge clk);
+    sched_close_log_on = 1'b0;
+    sched_close_log_end = cycle_count;
+    sched_close_check(label, all_bank, min_closes, t);
+  endtask
+
+  task automatic test_ref_close_earliest();
+    backpressure(0, 100);
+    fit_table_srx(int'(point), int'(PHC_REF_PER_BANK), 1, 0);
+    sched_close_phase("close_earliest per-bank", 1'b0, phc_dev_pkg::reset_table(int'(point)).refwait,
+                      12000, 100);
+    sched_close_phase("close_earliest per-bank REFWAIT 0", 1'b0, 0, 8000, 60);
+    sched_close_phase("close_earliest per-bank REFWAIT 1", 1'b0, 1, 8000, 60);
+    sched_close_phase("close_earliest all-bank", 1'b1, phc_dev_pkg::reset_table(int'(point)).refwait,
+                      26000, 20);
+  endtask
+
   task automatic sched_tests(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1946,6 +2148,7 @@
       "refresh_counters_match": test_refresh_counters_match();
       "ref_claim_saturated": test_ref_claim_saturated();
       "min_batch_length": test_min_batch_length();
+      "ref_close_earliest": test_ref_close_earliest();
       default: found = 1'b0;
     endcase
   endtask

@@ -347,6 +347,12 @@ module phc_ref_formal (
       assert (!phc_frm_hold_past_q || (phc_ref_req_valid &&
           (phc_ref_req_type == phc_frm_type_past_q) && (phc_frm_target == phc_frm_target_past_q) &&
           (phc_ref_req_urgent || !phc_frm_urgent_past_q)));
+      // a forced target open since the cycle before has its close requested, so the contract above
+      // grants it in the first forced cycle with its precharge timing met
+      a_close_at_once :
+      assert (!phc_frm_forced ||
+          ((phc_ref_claim & phc_frm_bank_open & phc_frm_open_past_q) == 16'd0) ||
+          (phc_ref_req_valid && !phc_frm_is_ref));
 `endif
       a_exit_no_claim : assert (!phc_frm_exit || (!phc_frm_claimed && !phc_ref_req_valid));
     end
@@ -372,9 +378,7 @@ module phc_ref_formal (
       assert (!phc_ref_req_valid || phc_ref_req_urgent || (!phc_frm_claimed && phc_frm_is_ref));
       h_urgent : assert (!phc_frm_claimed || phc_ref_req_urgent);
       h_urgent_claimed : assert (!phc_ref_req_valid || !phc_ref_req_urgent || phc_frm_claimed);
-      h_close :
-      assert (!phc_ref_req_valid || phc_frm_is_ref ||
-          (phc_frm_forced && (phc_frm_force_age_q != 6'd0)));
+      h_close : assert (!phc_ref_req_valid || phc_frm_is_ref || phc_frm_forced);
       h_type :
       assert (phc_frm_all_bank ? (phc_frm_is_refab || phc_frm_is_prea || !phc_ref_req_valid) :
           (phc_frm_is_refpb || phc_frm_is_pre || !phc_ref_req_valid));

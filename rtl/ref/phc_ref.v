@@ -207,6 +207,12 @@ module phc_ref (
   wire [PHC_ROW_TYPE_W-1:0] phc_ref_type_ref = phc_ref_all_bank ? PHC_ROW_REFAB : PHC_ROW_REFPB;
   wire [PHC_ROW_TYPE_W-1:0] phc_ref_type_close = phc_ref_all_bank ? PHC_ROW_PREA : PHC_ROW_PRE;
 
+  // The close is requested at the same edge as the force, so that it can be granted in the first
+  // cycle without column commands. The tracker's readiness already covers a column in the cycle before.
+  wire phc_ref_force_next = phc_ref_forced_q || (phc_ref_wait_q <= 1);
+  wire phc_ref_wait_none = (phc_ref_wait == {PHC_T_REFWAIT_W{1'b0}});
+  wire phc_ref_pick_open = phc_ref_all_bank ? (|phc_btt_bank_open) : phc_btt_bank_open[phc_ref_pick];
+
   // debt and round
   wire signed [PHC_DEBT_W-1:0] phc_ref_debt_step = phc_ref_debt_q +
       {{(PHC_DEBT_W - 1) {1'b0}}, phc_ref_tick} - {{(PHC_DEBT_W - 1) {1'b0}}, phc_ref_grant_ref};
@@ -306,7 +312,7 @@ module phc_ref (
             phc_ref_req_valid_q <= 1'b1;
             phc_ref_req_type_q  <= phc_ref_type_ref;
           end else begin
-            phc_ref_req_valid_q <= phc_ref_forced_q;
+            phc_ref_req_valid_q <= phc_ref_force_next;
             phc_ref_req_type_q  <= phc_ref_type_close;
           end
         end
@@ -318,14 +324,17 @@ module phc_ref (
           phc_ref_claim_q <= phc_ref_all_bank ? ALL_BANKS :
               ({{(PHC_NUM_BANK - 1) {1'b0}}, 1'b1} << phc_ref_target_q);
           phc_ref_wait_q <= phc_ref_wait;
-          if (phc_ref_wait == {PHC_T_REFWAIT_W{1'b0}}) begin
+          if (phc_ref_wait_none) begin
             phc_ref_forced_q <= 1'b1;
             phc_ref_force_q  <= phc_ref_all_bank ? ALL_BANKS :
                 ({{(PHC_NUM_BANK - 1) {1'b0}}, 1'b1} << phc_ref_target_q);
           end
           phc_ref_req_urgent_q <= 1'b1;
         end
-        if (!phc_ref_req_live) begin
+        if (phc_ref_claim_due && phc_ref_wait_none && !phc_ref_req_live && phc_ref_target_open) begin
+          phc_ref_req_valid_q <= 1'b1;
+          phc_ref_req_type_q  <= phc_ref_type_close;
+        end else if (!phc_ref_req_live) begin
           phc_ref_req_valid_q <= 1'b0;
         end
       end else if (phc_ref_pick_valid) begin
@@ -337,11 +346,16 @@ module phc_ref (
           phc_ref_claimed_q <= 1'b1;
           phc_ref_claim_q <= phc_ref_pick_mask;
           phc_ref_wait_q <= phc_ref_wait;
-          if (phc_ref_wait == {PHC_T_REFWAIT_W{1'b0}}) begin
+          if (phc_ref_wait_none) begin
             phc_ref_forced_q <= 1'b1;
             phc_ref_force_q  <= phc_ref_pick_mask;
           end
-          phc_ref_req_valid_q  <= phc_ref_pick_idle;
+          if (phc_ref_wait_none && phc_ref_pick_open) begin
+            phc_ref_req_valid_q <= 1'b1;
+            phc_ref_req_type_q  <= phc_ref_type_close;
+          end else begin
+            phc_ref_req_valid_q <= phc_ref_pick_idle;
+          end
           phc_ref_req_urgent_q <= 1'b1;
         end else begin
           phc_ref_req_valid_q  <= phc_ref_pick_idle && phc_ref_permitted;

@@ -83,7 +83,7 @@ Peak is one 512-bit R beat per cycle.
 | p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 65 cycles | `make test` (perf_latency) |
 | the same with all-bank refresh | reported only | 106 cycles | `make test` (perf_latency) |
 | top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 187 of 188 runs pass, and the one failure is the listed known issue `probe4_withheld_faw_reads_order1`; 183 reset-value checks, 187 unit-testbench checks and 193 self-test checks pass | `make test` |
-| refresh engine proofs: debt bound, forced-close progress, claim implies a permitted REF, no claim during the exit phase after reset release and SRX, per mode | proved | all pass, k-induction at depth 8; the request-hold property allows the withdrawal of an opportunistic request on a queued bank | `make formal` |
+| refresh engine proofs: debt bound, forced-close progress, claim implies a permitted REF, close requested from the first forced cycle, no claim during the exit phase after reset release and SRX, per mode | proved | all pass, k-induction at depth 8; the request-hold property allows the withdrawal of an opportunistic request on a queued bank | `make formal` |
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
 | scheduler queue proofs at DEPTH 4: age order, nothing lost or duplicated, a linked entry after its write | proved | all pass, k-induction at depth 2 | `make formal` |
@@ -154,7 +154,7 @@ while layout is incomplete.
 - `pd_after_access` reaches the write-to-PDE spacing exactly but the read-to-PDE spacing only with four cycles to spare, because the idle condition waits for the issued-read FIFOs to empty.
 - A read DECERR and a write DECERR in the same cycle give one DECERR pulse, and the sticky ERR bit still shows it (Interface specification, Control and status).
 - Software must change the address mapping only with no AXI traffic outstanding, because bursts cut by a switch can still be in the front end at the load (Interface specification, Address mapping).
-- The refresh engine requests the forced close one cycle after column commands stop, so a close whose precharge timing is already met comes one cycle after the earliest cycle that "as soon as timing allows" names (Interface specification, Opportunistic refresh and claims). The debt bound still holds, and no test measures this cycle.
+- With REFWAIT zero and a table with tRAS of one, a claim whose target the scheduler activates in the cycle the claim is decided gets its forced close one cycle after the earliest cycle that "as soon as timing allows" names (Interface specification, Opportunistic refresh and claims), because the refresh engine sees the bank open only in the first forced cycle (Refresh engine, Known limits). Every other forced close comes at the earliest cycle, which `ref_close_earliest` checks and the claim proof states.
 - A PHY read beat that arrives while reads are outstanding but was never requested is paired with the next issued read, so the data of later reads shifts and no error flag is set. The specification defines only a beat with no read outstanding (Errors).
 - In `pd_claim_point2` an all-bank configuration with a pull-in bound of 1 raised no claim within tPD of PDE over eight loads, for a reason not found, so the test uses a pull-in bound of 0 there (Verification plan, Refresh).
 - `probe4_withheld_faw_reads_order1` fails by its own stimulus check: it counts no sample in which a refresh is held back from a bank it can show queued, because its read streams cannot be shown queued from the ports. It stays in the list of known issues, and every other check of it passes.
