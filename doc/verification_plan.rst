@@ -461,7 +461,7 @@ Refresh
    * - Debt bound and forced-close bound across a power-down hold
      - ``pd_hold_debt_bound`` (tPD at the largest value the debt-bound constraint allows),
        ``pd_point2_reset`` (power-down at point 2 with every other field at reset), ``pd_claim_point0``,
-       ``pd_claim_point1``, ``pd_claim_point2`` (claims raised in power-down)
+       ``pd_claim_point1``, ``pd_claim_point2``, ``pd_claim_point2_pullin1`` (claims raised in power-down)
      - ``cg_fpu_power`` (exit by debt)
    * - Counters REFAB, REFPB, FORCE, PULLIN, CONT and their clear
      - ``regs_counters``, ``refresh_counters_match``
@@ -495,9 +495,16 @@ the refresh checker's inputs and checks that PDX follows PDE by at least tPD and
 the REF follows PDX by at least tXP and the claim by at most the longest claim of the debt bound, that DEBT,
 read in the cool idle spans, stays within its bounds, and that REFAB and REFPB rise with the device models'
 counts. A configuration that raises no claim during power-down on one of the pseudo-channels fails, and so
-does a test in which no claim arrives within tPD of PDE. An all-bank configuration with a pull-in bound of 1
-at point 2 raised no claim within tPD of PDE over eight loads. The cause was not found, and the tests use a
-pull-in bound of 0 there.
+does a test in which no claim arrives within tPD of PDE.
+
+``pd_claim_point2_pullin1`` is ``pd_claim_point2`` with a pull-in bound of 1 in its all-bank configuration,
+where no claim is expected within tPD of PDE. While every bank is closed, a REF is permitted at a debt of
+zero and the target is idle, so each tick during the idle span is followed within a few cycles by an
+opportunistic REFab. The pull-in leaves the idle condition standing, so PDE finds the debt at −1 and the
+claim level of one is two ticks away, at least (tREFIab − 1) >> 1 cycles, which the all-bank debt-bound
+constraint keeps above tPD. In place of a claim within tPD of PDE, the test requires a claim raised in a
+power-down entered at a debt of −1, and checks that every such claim comes at least (tREFIab − 1) >> 1
+cycles after PDE.
 
 Frequency switch and power states
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

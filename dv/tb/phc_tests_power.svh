@@ -87,6 +87,11 @@
   int pw_claim_early;
   int pw_claim_pde_count;
   int pw_claim_wait_max;
+  bit pw_claim_pulled;
+  bit pw_claim_pulled_next;
+  int pw_claim_pde_debt[2];
+  int pw_claim_pulled_seen;
+  longint pw_claim_pulled_nearest;
 
   task automatic pw_claim_monitor();
     bit claim[2];
@@ -99,6 +104,7 @@
     if (row_valid[0] && row_type[3:0] == PHC_ROW_SRX) begin
       pw_claim_table = pw_claim_next;
       pw_claim_bound = pw_claim_bound_next;
+      pw_claim_pulled = pw_claim_pulled_next;
     end
 
     if (row_valid[0] && row_type[3:0] == PHC_ROW_PDE) begin
@@ -106,6 +112,8 @@
       pw_claim_pde_at = pw_claim_cycle;
       pw_claim_first = -1;
       pw_claim_pde_count++;
+      pw_claim_pde_debt[0] = int'($signed(u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_ref_debt));
+      pw_claim_pde_debt[1] = int'($signed(u_dut.g_pc[1].u_ref.u_phc_ref_chk.phc_ref_debt));
     end
 
     for (int pc = 0; pc < 2; pc++) begin
@@ -114,6 +122,17 @@
         pw_claim_open[pc] = 1'b1;
         pw_claim_at[pc] = pw_claim_cycle;
         if (pw_claim_first < 0) pw_claim_first = pw_claim_cycle;
+
+        // entered at a debt of -1, the claim level of one is two ticks away
+        if (pw_claim_pulled && pw_claim_pde_debt[pc] < 0) begin
+          check(pw_claim_cycle - pw_claim_pde_at >= longint'((pw_claim_table.refi_ab - 1) >> 1),
+                $sformatf("PC%0d claim %0d cycles after a PDE at debt %0d, two ticks take %0d", pc,
+                          pw_claim_cycle - pw_claim_pde_at, pw_claim_pde_debt[pc],
+                          (pw_claim_table.refi_ab - 1) >> 1));
+          pw_claim_pulled_seen++;
+          if (pw_claim_cycle - pw_claim_pde_at < pw_claim_pulled_nearest)
+            pw_claim_pulled_nearest = pw_claim_cycle - pw_claim_pde_at;
+        end
       end
       pw_claim_q[pc] = claim[pc];
     end
@@ -1019,12 +1038,12 @@
 
   // At P of two the claim level is one, so the tick that ends an idle power-down raises a claim.
   // PD.IDLE is drawn again at every load, so that claims land at varying distances from PDE.
-  task automatic pw_pd_claim(int target);
+  task automatic pw_pd_claim(int target, int all_bank_pull = 0);
     // mode, pull-in, continuous enable, on, off, tPD at the largest value the debt bound allows
     int settings[3][6] = '{
         '{int'(PHC_REF_PER_BANK), 0, 0, 2, 1, 0},
         '{int'(PHC_REF_PER_BANK), 2, 1, 1, 0, 0},
-        '{int'(PHC_REF_ALL_BANK), 0, 0, 2, 1, 1}
+        '{int'(PHC_REF_ALL_BANK), all_bank_pull, 0, 2, 1, 1}
     };
     traffic.random_windows(4, 32'h1_0000);
     traffic.id_count = 8;
@@ -1039,6 +1058,7 @@
       int closing;
       int period;
       int raised[2];
+      int early_before_load;
       bit [31:0] first_count[2][2];
       bit [31:0] last_count[2][2];
       int first_low[2][2];
@@ -1062,6 +1082,10 @@
       dev_refresh_cfg(mode, 2);
       period = ((mode == int'(PHC_REF_ALL_BANK)) ? t.refi_ab : t.refi_pb) - 1;
       raised = pw_claim_raised;
+      early_before_load = pw_claim_early;
+      pw_claim_pulled_next = (mode == int'(PHC_REF_ALL_BANK)) && (pull > 0);
+      pw_claim_pulled_seen = 0;
+      pw_claim_pulled_nearest = 64'd1 << 40;
       pw_claim_counters(first_count, first_low, first_high);
 
       for (int round = 0; round < 8; round++) begin
@@ -1112,8 +1136,11 @@
         raised[pc] = pw_claim_raised[pc] - raised[pc];
         check(raised[pc] > 0, $sformatf("%s: no claim raised in power-down on PC%0d", label, pc));
       end
-      $display("%s: claims raised in power-down PC0 %0d PC1 %0d, longest claim bound %0d", label,
-               raised[0], raised[1], pw_claim_bound);
+      $display("%s: claims raised in power-down PC0 %0d PC1 %0d, %0d within tPD of PDE, longest claim bound %0d",
+               label, raised[0], raised[1], pw_claim_early - early_before_load, pw_claim_bound);
+      if (pw_claim_pulled_next)
+        $display("%s: %0d claims after a PDE at debt -1, the nearest %0d cycles after PDE, tPD %0d",
+                 label, pw_claim_pulled_seen, pw_claim_pulled_nearest, t.pd);
 
       // refresh counters against the device models over the configuration
       for (int pc = 0; pc < 2; pc++)
@@ -1131,10 +1158,17 @@
                 last_high[pc][kind] - first_low[pc][kind]
                 ));
     end
+    pw_claim_pulled_next = 1'b0;
 
     $display("point %0d: claims raised in power-down PC0 %0d PC1 %0d, %0d of them within tPD of PDE, longest wait for REF %0d cycles",
              target, pw_claim_raised[0], pw_claim_raised[1], pw_claim_early, pw_claim_wait_max);
-    check(pw_claim_early > 0, $sformatf("point %0d: no claim raised within tPD of PDE", target));
+    // With a pull-in bound the idle span pays each tick at once with a REFab, so PDE finds the debt at
+    // -1 and the claim is two ticks away, which is longer than tPD.
+    if (all_bank_pull == 0)
+      check(pw_claim_early > 0, $sformatf("point %0d: no claim raised within tPD of PDE", target));
+    else
+      check(pw_claim_pulled_seen > 0, $sformatf(
+            "point %0d: no claim raised in a power-down entered at debt -1", target));
   endtask
 
   task automatic power_tests(string name, output bit found);
@@ -1162,6 +1196,7 @@
       "pd_claim_point0": pw_pd_claim(0);
       "pd_claim_point1": pw_pd_claim(1);
       "pd_claim_point2": pw_pd_claim(2);
+      "pd_claim_point2_pullin1": pw_pd_claim(2, 1);
       default: begin
         found = 1'b0;
         pw_checks_on = 1'b0;
