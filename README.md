@@ -156,7 +156,6 @@ while layout is incomplete.
 - Software must change the address mapping only with no AXI traffic outstanding, because bursts cut by a switch can still be in the front end at the load (Interface specification, Address mapping).
 - With REFWAIT zero and a table with tRAS of one, a claim whose target the scheduler activates in the cycle the claim is decided gets its forced close one cycle after the earliest cycle that "as soon as timing allows" names (Interface specification, Opportunistic refresh and claims), because the refresh engine sees the bank open only in the first forced cycle (Refresh engine, Known limits). Every other forced close comes at the earliest cycle, which `ref_close_earliest` checks and the claim proof states.
 - A PHY read beat that arrives while reads are outstanding but was never requested is paired with the next issued read, so the data of later reads shifts and no error flag is set. The specification defines only a beat with no read outstanding (Errors).
-- In `pd_claim_point2` an all-bank configuration with a pull-in bound of 1 raised no claim within tPD of PDE over eight loads, for a reason not found, so the test uses a pull-in bound of 0 there (Verification plan, Refresh).
 - `probe4_withheld_faw_reads_order1` fails by its own stimulus check: it counts no sample in which a refresh is held back from a bank it can show queued, because its read streams cannot be shown queued from the ports. It stays in the list of known issues, and every other check of it passes.
 - No assertion checks that row hits to a claimed bank may go on for the whole REFWAIT before the forced close, only that a claim ends within its bound.
 - `insert_race` reaches the cycles just before a forced-close PREA by chance and repeats its all-bank stream up to eight times until it does.
