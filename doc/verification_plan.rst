@@ -449,6 +449,10 @@ Refresh
      - ``ref_rowhit_hold``, ``ref_hot_max_wait``, ``insert_race``, progress proofs (``make formal``, tasks
        progress_pb and progress_ab)
      - ``cg_ref_command``, ``cg_ref_force``
+   * - Row hits to a claimed bank for the whole REFWAIT, no column command after it, the forced PRE or
+       PREA in the first cycle its timing allows
+     - every test (claim checker), ``claim_refwait_hits``, ``claim_close_earliest``
+     - ``cg_ref_force``
    * - Continuous mode with hysteresis
      - ``refresh_counters_match``
      - ``cg_ref_cont``
@@ -498,6 +502,66 @@ counts. A configuration that raises no claim during power-down on one of the pse
 does a test in which no claim arrives within tPD of PDE. An all-bank configuration with a pull-in bound of 1
 at point 2 raised no claim within tPD of PDE over eight loads. The cause was not found, and the tests use a
 pull-in bound of 0 there.
+
+Claim checker
+~~~~~~~~~~~~~
+
+The claim checker (``dv/tb/phc_claim_check.svh``, part of the testbench top) checks the REFWAIT window and
+the forced close of every refresh claim in every test. A claim cannot be seen at the ports, so the checker
+takes the claim and force masks, the refresh grant, the power unit's hold and row command, and the queued
+row hits from the inputs of the refresh and scheduler checkers. Everything it expects comes from the
+device model of the pseudo-channel: REFWAIT of the table in force, the bank state, and the earliest cycle
+of the close, which is the latest of tRAS, tRTP and WL + 2 + tWR of the bank (of every bank for PREA) and
+of tMRD, tXP and tXS, with the device out of power-down and self-refresh.
+
+The flags are read at the falling edge and kept for one cycle, so that they meet on the bus the commands
+picked with them. A refresh grant that does not meet its own command there fails, which keeps this
+alignment checked. A claim starts in cycle S, the first in which the claim mask shows its bank (every bank
+in all-bank mode), and its REFWAIT is over at S + REFWAIT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Rule
+     - Fails when
+   * - Row hits for the whole REFWAIT
+     - Before S + REFWAIT, with the bank open, the force mask shows the bank or a refresh PRE or PREA to it
+       is granted.
+   * - Column commands stop
+     - A column command to the bank issues at or after S + REFWAIT while the claim is held.
+   * - Earliest close
+     - The bank is open at S + REFWAIT and a cycle from then on in which its PRE (PREA in all-bank mode)
+       is legal passes without one, except a cycle in which the power unit holds the schedulers or issues
+       a row command. A close before that cycle fails as well.
+   * - Claim mask
+     - A per-bank claim shows more than one bank, or an all-bank claim not every bank.
+
+Any PRE or PREA that closes the bank counts as its close. The checker counts, per pseudo-channel, the
+claims, the claims with a row hit to an open claimed bank queued in the last REFWAIT cycle, the closes
+whose timing was met at S + REFWAIT, those whose timing was not yet met, and the legal cycles lost to the
+power unit. The directed tests take these counts as their stimulus checks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus
+   * - ``claim_refwait_hits``
+     - Points 1, 2 and 0, each in per-bank and all-bank mode, P of 1 and a pull-in bound of 0, so that
+       every tick raises a claim. Row-hit streams of six units run to one row of banks 0 and 1 of every
+       group on both pseudo-channels, for 48 per-bank or 6 all-bank intervals. Each point and mode runs
+       the reset REFWAIT with read streams (fixed order in per-bank mode), and REFWAIT of 1 or the
+       largest the debt bound allows with bank 1 of every group written (idle-first order). A phase
+       fails if no claim had row hits queued in its last REFWAIT cycle.
+   * - ``claim_close_earliest``
+     - Points 2, 0 and 1 in both modes with the reset REFWAIT, once with read streams (idle-first order
+       in per-bank mode), which leave the close's timing met when REFWAIT is over, and once with bank 1
+       of every group written (fixed order), which leaves it waiting for write recovery. A point and mode
+       fails if it reached no close of either kind.
+
+The gate-level build leaves the checker out, as it does the bound checkers.
 
 Frequency switch and power states
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -638,7 +702,7 @@ Corner cases
      - Tests
      - Cover points
    * - A row-hit stream holding a bank that refresh needs
-     - ``ref_rowhit_hold``, ``insert_race``
+     - ``ref_rowhit_hold``, ``insert_race``, ``claim_refwait_hits``, ``claim_close_earliest``
      - ``cg_ref_force``, ``cg_ref_command`` (claimed)
    * - A frequency switch with refresh debt outstanding
      - ``switch_with_debt``, ``cover_switch_pairs``
@@ -790,6 +854,12 @@ checker and the debt-bound proofs check the debt itself.
 During the device reset the device model takes the table at every acknowledge, whatever its point, and
 counts the hold from the last completed handshake. The initialization always requests point 0, so a release
 after an acknowledge for another point is not reported by the model itself.
+
+Claims do not reach the ports, so the claim checker takes the start of a claim from the refresh engine's
+claim mask and the queued row hits from the scheduler's queues. A claim raised later than the debt calls
+for is bounded only by the refresh checker and the debt-bound proofs. For PREA the checker's earliest cycle
+also waits for a bank whose internal precharge is still pending, as the tRAS, tRTP and write recovery rules
+of every bank require, while the device model checks PREA against the open banks only.
 
 The device model does not report an MRS outside the mode-register writes after the release and SRX. The
 device-model self-test drives one pseudo-channel

@@ -462,6 +462,29 @@ module phc_dev_model #(
     need("WL+2+tWR", command, b, t_wr[b], tbl.wl + 2 + tbl.wr, "WR");
   endfunction
 
+  // earliest cycle of a precharge of bank b by tRAS, tRTP and write recovery
+  function automatic int precharge_from(int b);
+    int from;
+    from = t_act[b] + tbl.ras;
+    if (t_rd[b] + tbl.rtp > from) from = t_rd[b] + tbl.rtp;
+    if (t_wr[b] + tbl.wl + 2 + tbl.wr > from) from = t_wr[b] + tbl.wl + 2 + tbl.wr;
+    return from;
+  endfunction
+
+  // earliest cycle of any command by tMRD, tXP and tXS
+  function automatic int command_from();
+    int from;
+    from = t_mrs + tbl.mrd;
+    if (t_pdx + tbl.xp > from) from = t_pdx + tbl.xp;
+    if (t_srx + tbl.xs > from) from = t_srx + tbl.xs;
+    return from;
+  endfunction
+
+  // out of reset, power-down and self-refresh, with the mode-register writes done
+  function automatic bit commands_allowed();
+    return !in_reset && power == POWER_ACTIVE && exit_mr_next >= PHC_MR_NUM;
+  endfunction
+
   // every bank closed and idle, as REFab needs
   function automatic void check_all_idle(string command);
     for (int b = 0; b < NUM_BANKS; b++) begin

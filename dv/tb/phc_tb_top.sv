@@ -1264,6 +1264,7 @@ module phc_tb_top;
     u_dev0.check_final();
     u_dev1.check_final();
     $display("channel-wide commands checked on both pseudo-channels: %0d", u_pair.commands_checked);
+    $display("claim checker: %s", claim_counts_text('{default: 0}));
     check(u_dev0.reset_holds_checked != 0 && u_dev1.reset_holds_checked != 0,
           "the device models checked no device reset hold");
     passed = sb.passed + checks_passed;
@@ -1294,6 +1295,8 @@ module phc_tb_top;
   `include "phc_tests_probe2.svh"
   `include "phc_tests_probe3.svh"
   `include "phc_tests_probe4.svh"
+  `include "phc_tests_claim.svh"
+  `include "phc_claim_check.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -1367,6 +1370,7 @@ module phc_tb_top;
         if (!found) probe2_tests(test_name, found);
         if (!found) probe3_tests(test_name, found);
         if (!found) probe4_tests(test_name, found);
+        if (!found) claim_tests(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase

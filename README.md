@@ -154,11 +154,11 @@ while layout is incomplete.
 - `pd_after_access` reaches the write-to-PDE spacing exactly but the read-to-PDE spacing only with four cycles to spare, because the idle condition waits for the issued-read FIFOs to empty.
 - A read DECERR and a write DECERR in the same cycle give one DECERR pulse, and the sticky ERR bit still shows it (Interface specification, Control and status).
 - Software must change the address mapping only with no AXI traffic outstanding, because bursts cut by a switch can still be in the front end at the load (Interface specification, Address mapping).
-- The refresh engine requests the forced close one cycle after column commands stop, so a close whose precharge timing is already met comes one cycle after the earliest cycle that "as soon as timing allows" names (Interface specification, Opportunistic refresh and claims). The debt bound still holds, and no test measures this cycle.
+- The refresh engine requests the forced close one cycle after column commands stop, so a close whose precharge timing is already met comes one cycle after the earliest cycle that "as soon as timing allows" names (Interface specification, Opportunistic refresh and claims). The debt bound still holds. The claim checker fails such a close in every test that reaches one, and the 16 tests seen failing by it alone are listed as known issues (Verification plan, Claim checker). The rest of the test lists has not been run with the checker.
 - A PHY read beat that arrives while reads are outstanding but was never requested is paired with the next issued read, so the data of later reads shifts and no error flag is set. The specification defines only a beat with no read outstanding (Errors).
 - In `pd_claim_point2` an all-bank configuration with a pull-in bound of 1 raised no claim within tPD of PDE over eight loads, for a reason not found, so the test uses a pull-in bound of 0 there (Verification plan, Refresh).
 - `probe4_withheld_faw_reads_order1` fails by its own stimulus check: it counts no sample in which a refresh is held back from a bank it can show queued, because its read streams cannot be shown queued from the ports. It stays in the list of known issues, and every other check of it passes.
 - In `probe4_pending_drain` the time from the CTRL write to SRE grew in every trial, from 271 cycles in the first to 4,870 in the twelfth, with about 27 writes to the busy bank issued during the last drain. Every drain completed and every check passed, and the cause was not found.
-- No assertion checks that row hits to a claimed bank may go on for the whole REFWAIT before the forced close, only that a claim ends within its bound.
+- Claims do not reach the ports, so the claim checker takes the start of a claim from the refresh engine's claim mask, and a claim raised late is bounded only by the debt checks (Verification plan, Claim checker).
 - `insert_race` reaches the cycles just before a forced-close PREA by chance and repeats its all-bank stream up to eight times until it does.
 - The device model reports random PHY values in the first cycle of simulation, before the reset reaches the flops, and the testbench clears that log before the test starts.
