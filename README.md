@@ -157,6 +157,6 @@ while layout is incomplete.
 - With REFWAIT zero and a table with tRAS of one, a claim whose target the scheduler activates in the cycle the claim is decided gets its forced close one cycle after the earliest cycle that "as soon as timing allows" names (Interface specification, Opportunistic refresh and claims), because the refresh engine sees the bank open only in the first forced cycle (Refresh engine, Known limits). Every other forced close comes at the earliest cycle, which `ref_close_earliest` checks and the claim proof states.
 - A PHY read beat that arrives while reads are outstanding but was never requested is paired with the next issued read, so the data of later reads shifts and no error flag is set. The specification defines only a beat with no read outstanding (Errors).
 - `probe4_withheld_faw_reads_order1` fails by its own stimulus check: it counts no sample in which a refresh is held back from a bank it can show queued, because its read streams cannot be shown queued from the ports. It stays in the list of known issues, and every other check of it passes.
-- No assertion checks that row hits to a claimed bank may go on for the whole REFWAIT before the forced close, only that a claim ends within its bound.
+- Claims do not reach the ports, so the claim checker takes the start of a claim from the refresh engine's claim mask, and a claim raised late is bounded only by the debt checks (Verification plan, Claim checker).
 - `insert_race` reaches the cycles just before a forced-close PREA by chance and repeats its all-bank stream up to eight times until it does.
 - The device model reports random PHY values in the first cycle of simulation, before the reset reaches the flops, and the testbench clears that log before the test starts.
