@@ -118,7 +118,7 @@ gate-level runs, with the corners and columns of this table (Layout) and the sta
 | unit | top module | cells | flops | area (um^2) | utilization | setup WC (ps) | hold BC (ps) | routing DRC | make target |
 |---|---|---|---|---|---|---|---|---|---|
 | front end | `phc_fe` | 16,216 | 1,056 | 5,763.0 | 33.4% | +483.6 | -50.8 (miss) | 0 | `make pnr PHC_UNIT=phc_fe` |
-| refresh engine (one) | `phc_ref` | 1,774 | 126 | 184.7 | 48.7% | +1162.2 | +5.2 | 0 | `make pnr PHC_UNIT=phc_ref` |
+| refresh engine (one) | `phc_ref` | 1,930 | 126 | 200.3 | 47.2% | +1048.7 | +6.8 | 0 | `make pnr PHC_UNIT=phc_ref` |
 | frequency and power unit | `phc_fpu` | 7,459 | 525 | 734.3 | 56.6% | +785.1 | +7.3 | 0 | `make pnr PHC_UNIT=phc_fpu` |
 | register file | `phc_regs` | 12,672 | 1,394 | 1416.3 | 49.8% | +237.3 | +5.8 | 0 | `make pnr PHC_UNIT=phc_regs` |
 | bank and timing tracker (one) | `phc_btt` | 14,536 | 1,936 | 1819.7 | 45.8% | +1196.9 | +4.3 | 0 | `make pnr PHC_UNIT=phc_btt` |
