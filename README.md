@@ -138,6 +138,7 @@ while layout is incomplete.
 - The wait bound past the age cap (Interface specification, Wait bound) is asserted in every test but not proved (Verification plan, Known weaknesses).
 - The power-down decision's path through three units is budgeted only as port delays in the unit-by-unit layout, and it meets timing in `make synth` (Synthesis and layout, Layout).
 - The device reset hold is checked only against its earliest release, because the interface specification gives no latest one. The design releases 3 cycles after the earliest, so a change that shortened its hold by up to 3 cycles would pass (Verification plan, Initialization hold).
+- The device model checks a PREA against the banks that are open, not against a bank whose internal precharge after RDA or WRA is still pending. Only the claim checker applies tRAS, tRTP and write recovery to such a bank, and only for forced closes (Verification plan, Known weaknesses).
 - The device model checks the refresh requirement in nanoseconds, with no allowance beyond the debt range and the tick rule's temperature lag, but not the debt in cycles, which only the refresh checker and the proofs check (Verification plan, Device model).
 - The planted-fault table holds 14 faults in control logic and 16 in data logic against half in each, because rows leave it only when their line is gone (Verification plan, Planted faults).
 - The uncounted tick of the stopped cycle of a switch drain is checked only by one assertion, and the count of ticks in the drain decision takes the tick from the refresh engine's interval count, because the ports do not show it (Verification plan, Known weaknesses).
