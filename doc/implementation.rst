@@ -403,19 +403,19 @@ through the age-ordered pick to a pick output (``phc_sch_q_col_ap``, ``phc_sch_q
 ``phc_sch_q_busy_d``). Each port takes 900 ps of the period, so a path from an input to an output has
 1,150 ps inside the queue, and the pick takes about 1,225 ps. In the scheduler the readiness comes from
 tracker registers through two gates, and the pick outputs reach the scheduler's registers through a short
-mux, so ``make synth`` times the same logic with more than 500 ps of slack. The fix in the RTL is a
-registered pick, which adds a cycle to every column decision and has not been made. The run was stopped in
+mux, so ``make synth`` times the same logic with more than 500 ps of slack. The run was stopped in
 its first detailed-routing iteration by the kernel, which ran out of memory with the run at 9 GB beside an
 8.4 GB gate-level build, so it has no routed figures. The read queue's run was stopped by hand after
 synthesis, and the scheduler has not been run, so their timing comes from ``make synth`` only.
 
-The write queue's second run is on the current RTL, whose older-hit fix adds the head-issue output, a
+The write queue's second run has the scheduler's older-hit fix, which adds the head-issue output, a
 further path from the column readiness inputs through the pick to an output. It had −97.4 ps after clock tree
 synthesis and −27.4 ps on 29 endpoints after global routing. It routed with no violation, and after routing
 the worst setup slack at the slow corner is −39.7 ps, from ``phc_sch_q_col_ok`` to ``phc_sch_q_busy_d``, with
-+8.6 ps of hold slack at the fast corner, 27,350 cells, 1,597 flops and 3,209 µm² at 36.5% utilization. The refresh
-engine was laid out again after it began to withdraw an opportunistic request whose bank is queued, and
-still passes every criterion.
++8.6 ps of hold slack at the fast corner, 27,350 cells, 1,597 flops and 3,209 µm² at 36.5% utilization.
+Both runs are on the RTL before the search over the entries was moved ahead of the column and row inputs
+(Scheduler, Pick), and the queues have not been laid out since. The refresh engine was laid out again after
+it began to withdraw an opportunistic request whose bank is queued, and still passes every criterion.
 
 Hold repair added 2,641 hold buffers after clock tree synthesis in the front end's third run. In the runs
 on the current RTL it added 127 in the refresh engine, 82 in the write queue, 923 in the power unit, 1,202 in the register file and

@@ -67,6 +67,21 @@ cycle T and to the PHY registers, so they reach the bus at T + 1.
 Once the head of the current queue has waited at least the age cap, younger entries may not take a column
 command to its bank, and its PRE waits only for older hits in the other queue.
 
+The column inputs of the queue (the bank readiness ``phc_sch_q_col_ok``, the last bank group, the promotion
+flag, the column enable and the other queue's hits) come late in the cycle, so the search over the entries is
+done ahead of them. From registered state, a tree over the entries gives every entry the banks that hold an
+older row hit with no open link. A bank takes part in the pick when it holds such an entry and its timing
+allows a column command, and when any bank outside the last bank group takes part, only those banks do. The
+bank of a promoted head takes part only when the head itself is such an entry. An entry is picked when it is
+such an entry, its bank takes part, and no bank that takes part holds an older one. The late inputs thus reach
+each entry through a 16-bit mask. Four masks are formed, with and without the bank group preference and the
+promotion, before the promotion flag and the presence of a preferred bank choose between them. The result is
+exactly the entry that an oldest-first search over every entry finds.
+
+The row pick takes its late inputs (``phc_sch_q_act_ok`` and ``phc_sch_q_pre_ok``) in the same way. Every
+entry is given the banks that hold an older entry with no open link, for ACT, and the banks that hold an older
+such entry that is not a row hit, for PRE.
+
 The batch switches to writes when the write queue reaches the high watermark or the oldest write passes the
 age cap, and back to reads at the low watermark or when the oldest read passes the age cap. Either switch
 waits for the minimum batch. The batch also switches at once when its queue is empty, when nothing in it can

@@ -184,8 +184,7 @@ module phc_sch_queue #(
   // per-entry terms
   wire [DEPTH-1:0] phc_sch_q_flag_upd;
   wire [DEPTH-1:0] phc_sch_q_link_upd;
-  wire [DEPTH-1:0] phc_sch_q_col_ready;
-  wire [DEPTH-1:0] phc_sch_q_col_pref;
+  wire [DEPTH-1:0] phc_sch_q_col_base;
   wire [DEPTH-1:0] phc_sch_q_act_cand;
   wire [DEPTH-1:0] phc_sch_q_pre_cand;
   wire [DEPTH-1:0] phc_sch_q_blocked;
@@ -205,7 +204,6 @@ module phc_sch_queue #(
       wire [PHC_ROW_W-1:0] phc_sch_q_ent_row = phc_sch_q_row_q[j*PHC_ROW_W+:PHC_ROW_W];
       wire [TS_W-1:0] phc_sch_q_ent_age_diff = phc_sch_q_ts_q[j*TS_W+:TS_W] - phc_sch_q_older_ts;
       wire [TS_W-1:0] phc_sch_q_ent_second_diff = phc_sch_q_ts_q[j*TS_W+:TS_W] - phc_sch_q_second_ts;
-      wire phc_sch_q_ent_promo_block;
 
       // entries are in age order, so the old ones are the first old_count_q
       assign phc_sch_q_old[j] = phc_sch_q_old_count_q > j;
@@ -220,19 +218,9 @@ module phc_sch_queue #(
           !(phc_sch_q_wr_issue &&
             phc_sch_q_wr_issue_slot == phc_sch_q_link_slot_q[j*PHC_WSLOT_W+:PHC_WSLOT_W]);
 
-      if (j == 0) begin : g_head
-        assign phc_sch_q_ent_promo_block = 1'b0;
-      end else begin : g_tail
-        assign phc_sch_q_ent_promo_block = phc_sch_q_promo &&
-            phc_sch_q_ent_bank == phc_sch_q_head_bank_q;
-      end
-
-      // column readiness
-      assign phc_sch_q_col_ready[j] = phc_sch_q_valid_q[j] && phc_sch_q_flag_q[j] &&
-          !phc_sch_q_link_q[j] && phc_sch_q_col_ok[phc_sch_q_ent_bank] &&
-          !phc_sch_q_ent_promo_block;
-      assign phc_sch_q_col_pref[j] = phc_sch_q_col_ready[j] &&
-          phc_sch_q_ent_bank[PHC_BANK_W-1-:PHC_BG_W] != phc_sch_q_last_bg;
+      // column candidate before the bank's timing
+      assign phc_sch_q_col_base[j] = phc_sch_q_valid_q[j] && phc_sch_q_flag_q[j] &&
+          !phc_sch_q_link_q[j];
       assign phc_sch_q_ap[j] = !phc_sch_q_other_hit[phc_sch_q_ent_bank];
 
       // row readiness
@@ -260,7 +248,7 @@ module phc_sch_queue #(
             phc_sch_q_force[phc_sch_q_ent_bank] ||
             (!phc_sch_q_flag_q[j] && (phc_sch_q_claim[phc_sch_q_ent_bank] ||
             phc_sch_q_other_queue_hit[phc_sch_q_ent_bank])) ||
-            (phc_sch_q_ent_promo_block && phc_sch_q_blocked[0]);
+            (phc_sch_q_promo && phc_sch_q_ent_bank == phc_sch_q_head_bank_q && phc_sch_q_blocked[0]);
       end
 
       assign phc_sch_q_match[j] = phc_sch_q_valid_q[j] &&
@@ -286,12 +274,123 @@ module phc_sch_queue #(
     end
   endfunction
 
-  wire phc_sch_q_any_pref = |phc_sch_q_col_pref;
-  wire [DEPTH-1:0] phc_sch_q_col_oh = first_one(
-      phc_sch_q_any_pref ? phc_sch_q_col_pref : phc_sch_q_col_ready
-  );
-  wire [DEPTH-1:0] phc_sch_q_row_oh = first_one(phc_sch_q_act_cand | phc_sch_q_pre_cand);
-  wire [DEPTH-1:0] phc_sch_q_act_oh = first_one(phc_sch_q_act_cand);
+  localparam integer LEAVES = 1 << $clog2(DEPTH);
+
+  // banks with a set entry ahead of each entry, and above them the banks with any, up and down a tree
+  function automatic [(DEPTH+1)*PHC_NUM_BANK-1:0] bank_seen(input [DEPTH*PHC_NUM_BANK-1:0] hot);
+    reg [2*LEAVES*PHC_NUM_BANK-1:0] has;
+    reg [2*LEAVES*PHC_NUM_BANK-1:0] seen;
+    integer n;
+    begin
+      has = {(2 * LEAVES * PHC_NUM_BANK) {1'b0}};
+      seen = {(2 * LEAVES * PHC_NUM_BANK) {1'b0}};
+      has[LEAVES*PHC_NUM_BANK+:DEPTH*PHC_NUM_BANK] = hot;
+      for (n = LEAVES - 1; n >= 1; n = n - 1) begin
+        has[n*PHC_NUM_BANK+:PHC_NUM_BANK] = has[2*n*PHC_NUM_BANK+:PHC_NUM_BANK] |
+            has[(2*n+1)*PHC_NUM_BANK+:PHC_NUM_BANK];
+      end
+      for (n = 1; n < LEAVES; n = n + 1) begin
+        seen[2*n*PHC_NUM_BANK+:PHC_NUM_BANK] = seen[n*PHC_NUM_BANK+:PHC_NUM_BANK];
+        seen[(2*n+1)*PHC_NUM_BANK+:PHC_NUM_BANK] = seen[n*PHC_NUM_BANK+:PHC_NUM_BANK] |
+            has[2*n*PHC_NUM_BANK+:PHC_NUM_BANK];
+      end
+      bank_seen = {has[PHC_NUM_BANK+:PHC_NUM_BANK], seen[LEAVES*PHC_NUM_BANK+:DEPTH*PHC_NUM_BANK]};
+    end
+  endfunction
+
+  // Column pick. The column timing inputs arrive late, so the search over the entries is done ahead of
+  // them. Each entry is masked by the banks that hold an older candidate and take part in the pick.
+  wire [DEPTH*PHC_NUM_BANK-1:0] phc_sch_q_col_hot;
+  generate
+    for (j = 0; j < DEPTH; j = j + 1) begin : g_col_hot
+      assign phc_sch_q_col_hot[j*PHC_NUM_BANK+:PHC_NUM_BANK] = {PHC_NUM_BANK{phc_sch_q_col_base[j]}} &
+          phc_sch_q_bank_hot[j*PHC_NUM_BANK+:PHC_NUM_BANK];
+    end
+  endgenerate
+  wire [DEPTH*PHC_NUM_BANK-1:0] phc_sch_q_col_seen;
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_has;
+  assign {phc_sch_q_bank_has, phc_sch_q_col_seen} = bank_seen(phc_sch_q_col_hot);
+
+  // A promoted head bars the younger entries of its bank, which then has a candidate only in the head.
+  // Both cases are masked ahead of the promotion flag, which only chooses between them.
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_promo = phc_sch_q_bank_has &
+      ~({PHC_NUM_BANK{!phc_sch_q_col_base[0]}} & phc_sch_q_bank_hot[0+:PHC_NUM_BANK]);
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_far;
+  genvar g;
+  generate
+    for (g = 0; g < PHC_NUM_BANK; g = g + 1) begin : g_bank
+      localparam [PHC_BANK_W-1:0] BANK = g;
+      assign phc_sch_q_bank_far[g] = BANK[PHC_BANK_W-1-:PHC_BG_W] != phc_sch_q_last_bg;
+    end
+  endgenerate
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_ready_base = phc_sch_q_bank_has & phc_sch_q_col_ok;
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_ready_promo = phc_sch_q_bank_promo & phc_sch_q_col_ok;
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_pref_base = phc_sch_q_ready_base & phc_sch_q_bank_far;
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_pref_promo = phc_sch_q_ready_promo & phc_sch_q_bank_far;
+  wire phc_sch_q_any_base = |phc_sch_q_pref_base;
+  wire phc_sch_q_any_promo = |phc_sch_q_pref_promo;
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_ready = phc_sch_q_promo ? phc_sch_q_ready_promo :
+      phc_sch_q_ready_base;
+
+  // every mask ahead of the choice between them, to keep the preference off the long path
+  wire [DEPTH-1:0] phc_sch_q_col_oh;
+  generate
+    for (j = 0; j < DEPTH; j = j + 1) begin : g_col_oh
+      wire [PHC_BANK_W-1:0] phc_sch_q_ent_bank = phc_sch_q_bank_q[j*PHC_BANK_W+:PHC_BANK_W];
+      wire [PHC_NUM_BANK-1:0] phc_sch_q_ent_seen = phc_sch_q_col_seen[j*PHC_NUM_BANK+:PHC_NUM_BANK];
+      wire phc_sch_q_ent_ready_base = phc_sch_q_ready_base[phc_sch_q_ent_bank] &&
+          !(|(phc_sch_q_ready_base & phc_sch_q_ent_seen));
+      wire phc_sch_q_ent_pref_base = phc_sch_q_pref_base[phc_sch_q_ent_bank] &&
+          !(|(phc_sch_q_pref_base & phc_sch_q_ent_seen));
+      wire phc_sch_q_ent_ready_promo = phc_sch_q_ready_promo[phc_sch_q_ent_bank] &&
+          !(|(phc_sch_q_ready_promo & phc_sch_q_ent_seen));
+      wire phc_sch_q_ent_pref_promo = phc_sch_q_pref_promo[phc_sch_q_ent_bank] &&
+          !(|(phc_sch_q_pref_promo & phc_sch_q_ent_seen));
+      wire phc_sch_q_ent_base = phc_sch_q_any_base ? phc_sch_q_ent_pref_base :
+          phc_sch_q_ent_ready_base;
+      wire phc_sch_q_ent_promo = phc_sch_q_any_promo ? phc_sch_q_ent_pref_promo :
+          phc_sch_q_ent_ready_promo;
+      assign phc_sch_q_col_oh[j] = phc_sch_q_col_base[j] &&
+          (phc_sch_q_promo ? phc_sch_q_ent_promo : phc_sch_q_ent_base);
+    end
+  endgenerate
+
+  // Row pick. The row timing inputs are late as well, so each entry is masked by the readiness of the
+  // banks that hold an older candidate, and no search over the entries follows them.
+  wire [DEPTH*PHC_NUM_BANK-1:0] phc_sch_q_act_hot;
+  wire [DEPTH*PHC_NUM_BANK-1:0] phc_sch_q_pre_hot;
+  wire [DEPTH-1:0] phc_sch_q_row_oh;
+  wire [DEPTH-1:0] phc_sch_q_act_oh;
+  generate
+    for (j = 0; j < DEPTH; j = j + 1) begin : g_row_hot
+      assign phc_sch_q_act_hot[j*PHC_NUM_BANK+:PHC_NUM_BANK] =
+          {PHC_NUM_BANK{phc_sch_q_valid_q[j] & !phc_sch_q_link_q[j]}} &
+          phc_sch_q_bank_hot[j*PHC_NUM_BANK+:PHC_NUM_BANK];
+      assign phc_sch_q_pre_hot[j*PHC_NUM_BANK+:PHC_NUM_BANK] =
+          {PHC_NUM_BANK{phc_sch_q_valid_q[j] & !phc_sch_q_link_q[j] & !phc_sch_q_flag_q[j]}} &
+          phc_sch_q_bank_hot[j*PHC_NUM_BANK+:PHC_NUM_BANK];
+    end
+  endgenerate
+  wire [DEPTH*PHC_NUM_BANK-1:0] phc_sch_q_act_seen;
+  wire [DEPTH*PHC_NUM_BANK-1:0] phc_sch_q_pre_seen;
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_act_any;
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_pre_any;
+  assign {phc_sch_q_act_any, phc_sch_q_act_seen} = bank_seen(phc_sch_q_act_hot);
+  assign {phc_sch_q_pre_any, phc_sch_q_pre_seen} = bank_seen(phc_sch_q_pre_hot);
+  // a promoted head may precharge whatever its bank's timing
+  wire phc_sch_q_head_pre = phc_sch_q_valid_q[0] && !phc_sch_q_link_q[0] && !phc_sch_q_flag_q[0] &&
+      phc_sch_q_promo && phc_sch_q_promo_pre_ok;
+  generate
+    for (j = 0; j < DEPTH; j = j + 1) begin : g_row_oh
+      wire phc_sch_q_act_ahead = |(phc_sch_q_act_ok &
+          phc_sch_q_act_seen[j*PHC_NUM_BANK+:PHC_NUM_BANK]);
+      wire phc_sch_q_pre_ahead = |(phc_sch_q_pre_ok &
+          phc_sch_q_pre_seen[j*PHC_NUM_BANK+:PHC_NUM_BANK]) || (j > 0 && phc_sch_q_head_pre);
+      assign phc_sch_q_act_oh[j] = phc_sch_q_act_cand[j] && !phc_sch_q_act_ahead;
+      assign phc_sch_q_row_oh[j] = (phc_sch_q_act_cand[j] || phc_sch_q_pre_cand[j]) &&
+          !phc_sch_q_act_ahead && !phc_sch_q_pre_ahead;
+    end
+  endgenerate
   wire [DEPTH-1:0] phc_sch_q_match_oh;
 
   // youngest match: reverse, pick, reverse
@@ -383,9 +482,10 @@ module phc_sch_queue #(
     phc_sch_q_hit_ge2 = phc_sch_q_tree_ge2[0];
   end
 
-  assign phc_sch_q_col_valid = phc_sch_q_col_enable && |phc_sch_q_col_ready;
-  assign phc_sch_q_row_valid = |(phc_sch_q_act_cand | phc_sch_q_pre_cand);
-  assign phc_sch_q_act_valid = |phc_sch_q_act_cand;
+  assign phc_sch_q_col_valid = phc_sch_q_col_enable && |phc_sch_q_bank_ready;
+  assign phc_sch_q_act_valid = |(phc_sch_q_act_ok & phc_sch_q_act_any);
+  assign phc_sch_q_row_valid = phc_sch_q_act_valid || |(phc_sch_q_pre_ok & phc_sch_q_pre_any) ||
+      phc_sch_q_head_pre;
   assign phc_sch_q_needs_row = |(phc_sch_q_valid_q & ~phc_sch_q_flag_q & ~phc_sch_q_link_q);
   assign phc_sch_q_head_valid_q = phc_sch_q_valid_q[0];
   assign phc_sch_q_head_bank_q = phc_sch_q_bank_q[0+:PHC_BANK_W];
@@ -398,7 +498,8 @@ module phc_sch_queue #(
   assign phc_sch_q_progress = |(phc_sch_q_valid_q & ~phc_sch_q_blocked);
 
   // removal shift and tail insert
-  wire [DEPTH-1:0] phc_sch_q_remove_oh = phc_sch_q_col_valid ? phc_sch_q_col_oh : {DEPTH{1'b0}};
+  // the pick is empty unless a bank is ready, so the enable alone qualifies it
+  wire [DEPTH-1:0] phc_sch_q_remove_oh = phc_sch_q_col_enable ? phc_sch_q_col_oh : {DEPTH{1'b0}};
   assign phc_sch_q_head_issue = phc_sch_q_remove_oh[0];
   reg [DEPTH-1:0] phc_sch_q_shift;
   integer t;
