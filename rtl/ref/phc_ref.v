@@ -194,9 +194,8 @@ module phc_ref (
   wire phc_ref_grant_ref = phc_ref_grant && phc_ref_req_is_ref;
   wire phc_ref_grant_close = phc_ref_grant && !phc_ref_req_is_ref;
 
-  // A refresh whose bank was opened, or a close whose bank was closed by the scheduler, cannot be
-  // granted any more, so it is dropped. An opportunistic refresh is dropped as well once its bank has a
-  // queued request, because the scheduler withholds it and the pick must move on to an idle bank.
+  // a refresh whose bank was opened or a close whose bank was closed is dropped, and so is an
+  // opportunistic refresh whose bank is queued, so that the pick moves on to an idle bank
   wire phc_ref_target_busy = phc_ref_all_bank ? (|phc_sch_bank_busy) :
       phc_sch_bank_busy[phc_ref_target_q];
   wire phc_ref_withdraw = phc_ref_req_valid_q && !phc_ref_grant &&
@@ -207,8 +206,8 @@ module phc_ref (
   wire [PHC_ROW_TYPE_W-1:0] phc_ref_type_ref = phc_ref_all_bank ? PHC_ROW_REFAB : PHC_ROW_REFPB;
   wire [PHC_ROW_TYPE_W-1:0] phc_ref_type_close = phc_ref_all_bank ? PHC_ROW_PREA : PHC_ROW_PRE;
 
-  // The close is requested at the same edge as the force, so that it can be granted in the first
-  // cycle without column commands. The tracker's readiness already covers a column in the cycle before.
+  // the close is requested at the same edge as the force, so it can go in the first cycle without
+  // column commands, whose last one the tracker's readiness already counts
   wire phc_ref_force_next = phc_ref_forced_q || (phc_ref_wait_q <= 1);
   wire phc_ref_wait_none = (phc_ref_wait == {PHC_T_REFWAIT_W{1'b0}});
   wire phc_ref_pick_open = phc_ref_all_bank ? (|phc_btt_bank_open) : phc_btt_bank_open[phc_ref_pick];

@@ -315,9 +315,9 @@ module phc_sch (
   // scheduler row request
   wire phc_sch_cur_row_valid = phc_sch_batch_q ? phc_sch_wq_row_valid : phc_sch_rq_row_valid;
   wire phc_sch_cur_needs_row = phc_sch_batch_q ? phc_sch_wq_needs_row : phc_sch_rq_needs_row;
-  wire phc_sch_oth_act_valid = !phc_sch_cur_needs_row &&
+  wire phc_sch_other_act_valid = !phc_sch_cur_needs_row &&
       (phc_sch_batch_q ? phc_sch_rq_act_valid : phc_sch_wq_act_valid);
-  wire phc_sch_sched_valid = phc_sch_cur_row_valid || phc_sch_oth_act_valid;
+  wire phc_sch_sched_valid = phc_sch_cur_row_valid || phc_sch_other_act_valid;
   wire phc_sch_sched_act = phc_sch_cur_row_valid ?
       (phc_sch_batch_q ? phc_sch_wq_row_act : phc_sch_rq_row_act) : 1'b1;
   wire [PHC_BANK_W-1:0] phc_sch_sched_bank = phc_sch_cur_row_valid ?
@@ -340,8 +340,8 @@ module phc_sch (
     endcase
   end
 
-  // The engine decides an opportunistic refresh from busy flags two cycles old, so the grant checks
-  // this cycle's flags as well, and a refresh to a bank queued since then waits.
+  // the engine decides an opportunistic refresh from busy flags two cycles old, so the grant checks
+  // this cycle's flags as well, and a refresh to a bank queued since then waits
   wire [PHC_NUM_BANK-1:0] phc_sch_ref_target = (phc_ref_req_type == PHC_ROW_REFAB) ?
       {PHC_NUM_BANK{1'b1}} : (BANK_ONE << phc_sch_ref_bank);
   wire phc_sch_ref_idle = phc_ref_req_urgent || !(|(phc_sch_bank_busy_q & phc_sch_ref_target));
@@ -392,8 +392,8 @@ module phc_sch (
   wire phc_sch_open_hit = phc_btt_bank_open[phc_sch_ins_bank] &&
       phc_btt_bank_row[phc_sch_ins_bank*PHC_ROW_W+:PHC_ROW_W] == phc_sch_ins_row;
 
-  // The auto-precharge of this cycle's column is compared against the insert bank in each queue
-  // and applied last, because the column pick settles late in the cycle.
+  // the column pick settles late, so its auto-precharge is compared against the insert bank in each
+  // queue and applied last
   wire phc_sch_rd_ap_ins = phc_sch_rq_col_valid && phc_sch_rq_col_ap &&
       phc_sch_rq_col_bank == phc_sch_ins_bank;
   wire phc_sch_wr_ap_ins = phc_sch_wq_col_ap && phc_sch_wq_col_bank == phc_sch_ins_bank;
@@ -593,9 +593,8 @@ module phc_sch (
       (phc_sch_rq_head_link || phc_sch_wq_older_hit_q[phc_sch_rq_head_bank_q]);
   wire phc_sch_wr_needs_rd = phc_sch_wq_over_q && phc_sch_rq_older_hit_q[phc_sch_wq_head_bank_q];
 
-  // A batch is held for the first promoted head of its own queue until that head issues, and
-  // for a promoted head of the other queue that waits on it. One head per batch, so that a queue
-  // whose every head is past the cap cannot keep the batch.
+  // a batch is held for its first promoted head until it issues, and for a promoted head of the
+  // other queue that waits on it, but for one head only, so a queue of capped heads cannot keep it
   wire phc_sch_rd_pending = phc_sch_rq_over_q && !phc_sch_promo_done_q && !phc_sch_rd_needs_wr;
   wire phc_sch_wr_pending = phc_sch_wq_over_q && !phc_sch_promo_done_q && !phc_sch_wr_needs_rd;
   wire phc_sch_rd_hold = phc_sch_rd_pending || phc_sch_wr_needs_rd;
@@ -679,9 +678,8 @@ module phc_sch (
     end
   end
 
-  // The slots of the writes in the line are kept in pick order, one entry per buffer slot. A write
-  // holds its slot until its stage-0 read, and WL changes only at a configuration load, when the
-  // line is empty, so the writes leave the line in the order they entered it.
+  // write slots in pick order, one entry per buffer slot; WL changes only at a configuration load
+  // with the line empty, so writes leave the line in the order they entered it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phc_sch_seq_push_q <= {PHC_WSLOT_W{1'b0}};
@@ -722,8 +720,8 @@ module phc_sch (
     end
   end
 
-  // Beat 1 is taken from the buffer's read data, which holds until the buffer's next read. That
-  // read would have come in the cycle before, and then beat 0 of the next write takes this cycle.
+  // beat 1 comes from the buffer's held read data, because a next read in the cycle before would
+  // mean that beat 0 of the next write takes this cycle
   always @(posedge clk) begin
     if (phc_sch_seq_data_q) begin
       phc_sch_wdata_q <= phc_fe_wdb_rd_data[0+:PHC_PHY_DATA_W];

@@ -1,4 +1,3 @@
-// collapsing shift queue, entry 0 is the oldest
 module phc_sch_queue #(
     parameter integer DEPTH  = 64,
     parameter integer SLOT_W = 6,
@@ -298,8 +297,8 @@ module phc_sch_queue #(
     end
   endfunction
 
-  // Column pick. The column timing inputs arrive late, so the search over the entries is done ahead of
-  // them. Each entry is masked by the banks that hold an older candidate and take part in the pick.
+  // column pick: the timing inputs arrive late, so each entry is masked ahead of them by the banks
+  // that hold an older candidate
   wire [DEPTH*PHC_NUM_BANK-1:0] phc_sch_q_col_hot;
   generate
     for (j = 0; j < DEPTH; j = j + 1) begin : g_col_hot
@@ -311,8 +310,8 @@ module phc_sch_queue #(
   wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_has;
   assign {phc_sch_q_bank_has, phc_sch_q_col_seen} = bank_seen(phc_sch_q_col_hot);
 
-  // A promoted head bars the younger entries of its bank, which then has a candidate only in the head.
-  // Both cases are masked ahead of the promotion flag, which only chooses between them.
+  // a promoted head bars the younger entries of its bank, and both cases are masked ahead of the
+  // promotion flag, which only chooses between them
   wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_promo = phc_sch_q_bank_has &
       ~({PHC_NUM_BANK{!phc_sch_q_col_base[0]}} & phc_sch_q_bank_hot[0+:PHC_NUM_BANK]);
   wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_far;
@@ -355,8 +354,8 @@ module phc_sch_queue #(
     end
   endgenerate
 
-  // Row pick. The row timing inputs are late as well, so each entry is masked by the readiness of the
-  // banks that hold an older candidate, and no search over the entries follows them.
+  // row pick: each entry is masked by the readiness of the banks that hold an older candidate, so no
+  // search over the entries follows the late timing inputs
   wire [DEPTH*PHC_NUM_BANK-1:0] phc_sch_q_act_hot;
   wire [DEPTH*PHC_NUM_BANK-1:0] phc_sch_q_pre_hot;
   wire [DEPTH-1:0] phc_sch_q_row_oh;
