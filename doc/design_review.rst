@@ -380,3 +380,14 @@ recorded here in the same form.
      - ``probe4_withheld_faw_reads_order1`` (seed 953), whose idle-first check failed on the earlier
        design and passes; its withheld-sample count still fails (Known issues)
      - passes
+   * - D19
+     - The refresh engine set its close request from the registered force flag, one edge after the force
+       mask stopped column commands. A forced PRE or PREA whose timing was already met went one cycle
+       after the first cycle that "as soon as timing allows" names.
+     - low
+     - The engine sets the close request at the same edge as the force mask, from the wait counter, and
+       with REFWAIT 0 a claim on an open target requests the close at once. The tracker's readiness
+       already counts a column command of the cycle before, so no command can go early.
+     - ``ref_close_earliest`` (seed 219) and ``claim_close_earliest`` (seed 1102), which failed on the
+       earlier design; the claim checker in every test; the claim proof's close rule (``make formal``)
+     - passes

@@ -417,9 +417,68 @@ synthesis and −27.4 ps on 29 endpoints after global routing. It routed with no
 the worst setup slack at the slow corner is −39.7 ps, from ``phc_sch_q_col_ok`` to ``phc_sch_q_busy_d``, with
 +8.6 ps of hold slack at the fast corner, 27,350 cells, 1,597 flops and 3,209 µm² at 36.5% utilization.
 Both runs are on the RTL before the search over the entries was moved ahead of the column and row inputs
-(Scheduler, Pick), and the queues have not been laid out since. The refresh engine was laid out again after
-it began to withdraw an opportunistic request whose bank is queued, and still passes every criterion.
+(Scheduler, Pick). The read queue's first full run, on that RTL as well, had 51,861 cells after synthesis,
+−61.1 ps at the slow corner after floorplanning and −465.3 ps after clock tree synthesis, whose repair
+made no progress on the same feedthroughs. It was stopped by hand in global routing when the new pick was
+in, so it has no routed figures.
+
+The new pick was timed by running the flow up to floorplanning for both queues on the old and the new RTL,
+with ideal clocks and no wires. The write queue's old RTL lost 182 ps between that point and routing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 18 18 18 18
+
+   * - Queue
+     - RTL
+     - Worst setup (ps)
+     - Column input to output (ps)
+     - Row input to output (ps)
+     - Cells
+   * - write
+     - old
+     - +142.1
+     - +142.1
+     - +223.9
+     - 26,286
+   * - write
+     - new
+     - +258.8
+     - +258.8
+     - +361.5
+     - 32,572
+   * - read
+     - old
+     - −61.1
+     - −61.1
+     - +40.7
+     - 51,861
+   * - read
+     - new
+     - +54.3
+     - +120.7
+     - +146.4
+     - 63,628
+
+The new pick costs about a fifth more area and no flop. With the same loss after routing the write queue
+would pass and the read queue would not. Its worst path runs from the bank group of the last column
+(``phc_sch_q_last_bg``) to the auto-precharge flag of the pick. Both queues and then the scheduler are
+being laid out again on the new pick.
+
+The scheduler itself was run up to floorplanning with the write queue's routed abstract and a read-queue
+abstract taken from its floorplan, on the RTL before the new pick. Every path with less than 300 ps runs
+from a scheduler input through a queue's pick to a scheduler output, for example from the refresh
+request type through the column pick to the column command outputs at −392 ps. Such a path crosses
+two port budgets of the scheduler and one pick, so the unit-by-unit constraints leave it about 1,150 ps for
+logic that takes over 1,500 ps, while ``make synth`` times the whole loop with more than 350 ps of slack.
+The insert row-hit flag now compares the column's auto-precharge against the insert bank in each queue,
+which took 210 ps off the longest insert path. Closing the rest in the scheduler's own layout needs a
+registered column and row decision, a cycle on every command that the tracker would have to count in
+flight. That change has not been made.
+
+The refresh engine was laid out again after the forced close moved to the edge of the force mask, and
+still passes every criterion.
 
 Hold repair added 2,641 hold buffers after clock tree synthesis in the front end's third run. In the runs
-on the current RTL it added 127 in the refresh engine, 82 in the write queue, 923 in the power unit, 1,202 in the register file and
+on the current RTL it added 127 in the refresh engine (before its last change), 82 in the write queue, 923 in the power unit, 1,202 in the register file and
 3 in the tracker.

@@ -93,7 +93,7 @@ Peak is one 512-bit R beat per cycle.
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, path in Synthesis and layout (Synthesis), on the RTL before the refresh engine's last change | not negative | +358.7 ps | `make synth` |
 | cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 242,411 and 23,310 | `make synth` |
 | flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,300 | `make flops` |
-| synthesized netlist, one top-level test | passes | `smoke` seed 1 passes (11 checks, 67,107 cycles with the full device reset hold, 60 minutes with two jobs, build included) on the netlist and with the testbench of the tree before the scheduler and refresh-engine fixes of the known-issue probes; not yet run on the current netlist | `make gate-sim` |
+| synthesized netlist, one top-level test | passes | `smoke` seed 1 passes (11 checks, 67,107 cycles with the full device reset hold, 82 s for the test, 53 minutes with the netlist build beside other work) on the netlist of the RTL before the forced-close change, the queues' new pick and the style changes; not yet run on the current netlist | `make gate-sim` |
 | synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (358 s), on the netlist of the RTL with the scheduler fixes and before the refresh engine's last change | `make gate-x` |
 
 Wall time in seconds of each `make ci` stage, from `.ci/run` in a fresh clone with an empty HOME on an
@@ -123,8 +123,8 @@ gate-level runs, with the corners and columns of this table (Layout) and the sta
 | register file | `phc_regs` | 12,672 | 1,394 | 1416.3 | 49.8% | +237.3 | +5.8 | 0 | `make pnr PHC_UNIT=phc_regs` |
 | bank and timing tracker (one) | `phc_btt` | 14,536 | 1,936 | 1819.7 | 45.8% | +1196.9 | +4.3 | 0 | `make pnr PHC_UNIT=phc_btt` |
 | read return path | `phc_rrp` | not finished | | | | | | | `make pnr PHC_UNIT=phc_rrp` |
-| scheduler write queue | `phc_sch_wq` | 27,350 | 1,597 | 3209.4 | 36.5% | -39.7 (miss) | +8.6 | 0 | `make pnr PHC_UNIT=phc_sch_wq` |
-| scheduler read queue | `phc_sch_rq` | not finished, stopped after synthesis | | | | | | | `make pnr PHC_UNIT=phc_sch_rq` |
+| scheduler write queue, RTL before the new pick | `phc_sch_wq` | 27,350 | 1,597 | 3209.4 | 36.5% | -39.7 (miss) | +8.6 | 0 | `make pnr PHC_UNIT=phc_sch_wq` |
+| scheduler read queue, RTL before the new pick | `phc_sch_rq` | stopped in global routing, -465.3 ps after clock tree synthesis | | | | | | | `make pnr PHC_UNIT=phc_sch_rq` |
 | scheduler (one), queues as macros | `phc_sch` | not run | | | | | | | `make pnr PHC_UNIT=phc_sch` |
 
 ## Known issues
@@ -132,7 +132,7 @@ gate-level runs, with the corners and columns of this table (Layout) and the sta
 Each line is a missed target, a weakness or an item not yet built, with its reason. No release is declared
 while layout is incomplete.
 
-- Layout (`make pnr`) is incomplete. The scheduler and its read queue have not been laid out. The write queue routes with no violation but misses setup by 39.7 ps at the slow corner on paths from its column readiness inputs through the pick to its outputs, which the port budgets leave 1,150 ps (one full run, a first was stopped by the kernel out of memory). The front end misses hold by 50.8 ps (best of three runs), and the read return path does not route, with about 8,000 and 12,154 violations in the first detailed-routing pass of its two runs. (Synthesis and layout, Layout runs).
+- Layout (`make pnr`) is incomplete. The scheduler queues have a new pick, which has not been laid out yet, and the scheduler has not been laid out. On the RTL before it, the write queue routed with no violation but missed setup by 39.7 ps at the slow corner on paths from its column readiness inputs through the pick to its outputs, which the port budgets leave 1,150 ps, and the read queue had -465.3 ps after clock tree synthesis and was stopped in global routing. Up to floorplanning the new pick gains about 115 ps in both queues, which by the write queue's loss after routing would leave the read queue short. The scheduler's own paths from its inputs through a queue's pick to its outputs show -392 ps at floorplanning, and only a registered column and row decision, a cycle on every command, would close them in its own layout. The front end misses hold by 50.8 ps (best of three runs), and the read return path does not route, with about 8,000 and 12,154 violations in the first detailed-routing pass of its two runs. (Synthesis and layout, Layout runs).
 - Hold repair adds many buffers, because the 50 ps clock uncertainty applies to hold as well (Synthesis and layout, Layout runs).
 - The design has 23,300 flops (`make flops`) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
 - The wait bound past the age cap (Interface specification, Wait bound) is asserted in every test but not proved (Verification plan, Known weaknesses).
