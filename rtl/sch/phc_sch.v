@@ -642,7 +642,7 @@ module phc_sch (
     end
   end
 
-  // phy command registers
+  // phy command registers, the column type held at zero between commands
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phc_sch_phy_row_valid_q <= 1'b0;
@@ -659,7 +659,7 @@ module phc_sch (
       phc_sch_phy_row_bank_q  <= phc_sch_row_win_bank;
       phc_sch_phy_row_addr_q  <= phc_sch_row_win_addr;
       phc_sch_phy_col_valid_q <= phc_sch_col_win;
-      phc_sch_phy_col_type_q  <= phc_sch_col_win_type;
+      phc_sch_phy_col_type_q  <= phc_sch_col_win ? phc_sch_col_win_type : {PHC_COL_TYPE_W{1'b0}};
       phc_sch_phy_col_bank_q  <= phc_sch_col_win_bank;
       phc_sch_phy_col_addr_q  <= phc_sch_col_win_col;
     end
