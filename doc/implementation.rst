@@ -45,9 +45,9 @@ Synthesis
 counts and times the netlist at the slow corner with zero wire load after fanout buffering
 (``syn/asap7/timing.tcl``). The netlist it leaves in ``build/synth`` is the one the gate-level checks run.
 
-The last run gave the cells and flops of each unit below. It ran on the RTL with the scheduler's older-hit
-and opportunistic-grant fixes and before the refresh engine's withdrawal of a request on a queued bank. The
-two schedulers are two thirds of the cells.
+The last run, on the current RTL, gave the cells and flops of each unit below. The two schedulers are
+three quarters of the cells, and the queues' pick, whose search over the entries runs ahead of the column
+and row inputs (Scheduler, Pick), added about 39,000 of them to the run before it.
 
 .. list-table::
    :header-rows: 1
@@ -57,13 +57,13 @@ two schedulers are two thirds of the cells.
      - Cells
      - Flops
    * - scheduler (both)
-     - 167,389
+     - 206,940
      - 10,920
    * - read return path
-     - 29,314
+     - 29,094
      - 5,266
    * - tracker (both)
-     - 21,955
+     - 21,984
      - 3,872
    * - register file
      - 8,565
@@ -75,13 +75,13 @@ two schedulers are two thirds of the cells.
      - 4,303
      - 525
    * - refresh engine (both)
-     - 2,545
+     - 2,683
      - 252
 
-The worst path of the block, +358.7 ps, runs from a scheduler's registered row command valid into the
-tracker's ACT readiness. The ACT row-hit broadcast into the read queue has +546.9 ps. The run before the
-scheduler fixes had +557.7 ps, from a refresh engine's registered request into the read queue's row-hit
-flags, with 158,899 cells in the schedulers and 233,671 in all.
+The worst slack of every path group is +573.5 ps. The worst path between flops, +720.7 ps, runs from a read
+queue entry's bank to the row-hit flag of another entry, and the scheduler's registered row command into the
+tracker's precharge readiness has +746.1 ps. The run before the new pick had 243,020 cells and +360.5 ps,
+from the scheduler's registered row valid into the tracker's ACT readiness.
 
 Flops
 -----
@@ -328,6 +328,11 @@ outputs is X or Z at a falling edge from the second clock edge of reset to 1,000
 The outputs are AWREADY, WREADY, ARREADY, BVALID, RVALID, PREADY, PSLVERR, both pseudo-channels' row and
 column command valids and types, both write-data valids, the device reset, the clock-change request and the
 point.
+
+The scheduler registers the column type as zero in a cycle without a column command. Before that, the
+column type of one pseudo-channel stayed X on the netlist with the queues' new pick, although the RTL gives
+it a known value. The simulation's cell models are pessimistic about an X that the logic masks, and the
+registered value then came from the fields of empty queue entries, which have no reset.
 
 Layout
 ------

@@ -54,7 +54,7 @@ missing and calls `make ci`. SymbiYosys, eqy and the `read_slang` plugin of Yosy
 | `make elab` | yes | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | yes | the reset-value check, the tracker unit testbench and the device-model self-test, then every top-level test list on the coverage build, with every bound checker; known issues (`dv/known_issues.list`) are reported and do not fail the stage |
 | `make formal` | yes | every SymbiYosys task under `formal/` |
-| `make coverage` | yes | line and branch coverage of `rtl/` and every cover-point bin, from the data of the `make test` runs |
+| `make coverage` | yes | line and branch coverage of `rtl/`, over Verilator's coverage points (1,123 line and 396 branch points) | 90% each | 99.4% line, 98.5% branch | `make coverage` |
 | `make mutants` | yes | the 30 planted faults of `dv/mutants.tsv`, each on a copy of the tree against its own test (Verification plan, Planted faults) |
 | `make test-plain` | no | the lists of `make test` on the faster build without coverage |
 | `make model` | no | the Murphi models (Debian package rumur) |
@@ -78,28 +78,28 @@ Peak is one 512-bit R beat per cycle.
 | figure | target | measured | make target |
 |---|---|---|---|
 | sequential 64-byte reads, per-bank refresh | at least 88% of peak | 100.0% | `make test` (perf_seq_read) |
-| random 64-byte reads | at least 65% of peak | 98.8% | `make test` (perf_rand_read) |
-| per-bank refresh cost on random reads, against refresh off | at most 3% | 0.2% (99.3% of peak with per-bank refresh, 99.5% with refresh off) | `make test` (perf_refresh_cost) |
+| random 64-byte reads | at least 65% of peak | 98.7% | `make test` (perf_rand_read) |
+| per-bank refresh cost on random reads, against refresh off | at most 3% | -0.4%, within the run-to-run spread (99.6% of peak with per-bank refresh, 99.2% with refresh off) | `make test` (perf_refresh_cost) |
 | p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 65 cycles | `make test` (perf_latency) |
 | the same with all-bank refresh | reported only | 106 cycles | `make test` (perf_latency) |
-| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 187 of 188 runs pass, and the one failure is the listed known issue `probe4_withheld_faw_reads_order1`; 183 reset-value checks, 187 unit-testbench checks and 193 self-test checks pass | `make test` |
-| refresh engine proofs: debt bound, forced-close progress, claim implies a permitted REF, close requested from the first forced cycle, no claim during the exit phase after reset release and SRX, per mode | proved | all pass, k-induction at depth 8; the request-hold property allows the withdrawal of an opportunistic request on a queued bank | `make formal` |
+| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 191 of 192 runs pass, and the one failure is the listed known issue `probe4_withheld_faw_reads_order1`; 183 reset-value checks, 187 unit-testbench checks and 193 self-test checks pass | `make test` |
+| refresh engine proofs: debt bound, forced-close progress, claim implies a permitted REF, close requested with the force for a bank open in the cycle before, no claim during the exit phase after reset release and SRX, per mode | proved | all pass, k-induction at depth 8; the request-hold property allows the withdrawal of an opportunistic request on a queued bank | `make formal` |
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
 | scheduler queue proofs at DEPTH 4: age order, nothing lost or duplicated, a linked entry after its write | proved | all pass, k-induction at depth 2 | `make formal` |
 | line and branch coverage of `rtl/`, over Verilator's coverage points (1,094 line and 393 branch points) | 90% each | 99.5% line, 98.5% branch | `make coverage` |
 | cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 282 of 291 hit, 9 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
-| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, path in Synthesis and layout (Synthesis), on the RTL before the refresh engine's last change | not negative | +358.7 ps | `make synth` |
-| cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 242,411 and 23,310 | `make synth` |
+| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | +573.5 ps | `make synth` |
+| cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 281,909 and 23,310 | `make synth` |
 | flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,300 | `make flops` |
 | synthesized netlist, one top-level test | passes | `smoke` seed 1 passes (11 checks, 67,107 cycles with the full device reset hold, 82 s for the test, 53 minutes with the netlist build beside other work) on the netlist of the RTL before the forced-close change, the queues' new pick and the style changes; not yet run on the current netlist | `make gate-sim` |
-| synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (358 s), on the netlist of the RTL with the scheduler fixes and before the refresh engine's last change | `make gate-x` |
+| synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (171 s), on the netlist of the current RTL; on the netlist before the column type was held at zero between commands, the column type of pseudo-channel 1 stayed X | `make gate-x` |
 
 Wall time in seconds of each `make ci` stage, from `.ci/run` in a fresh clone with an empty HOME on an
 8-core machine (Verification plan, Regression run). The first three rows are from an earlier tree with 163 test
-runs. The last two are the current tree with 188 runs, on six cores beside a layout and a synthesis, and
-pinned to two cores beside a layout on the others. The first five stages run side by side, so the total is less than
+runs. The next two are a tree with 188 runs, on six cores beside a layout and a synthesis, and pinned to two
+cores beside a layout on the others. The last is the current tree, on a machine loaded about three times over. The first five stages run side by side, so the total is less than
 their sum. CI aims at 30 minutes on eight cores and must stay within 80 on two.
 
 | cores | lint | elab | formal | mutant-base | test | coverage | mutants | total |
@@ -107,8 +107,9 @@ their sum. CI aims at 30 minutes on eight cores and must stay within 80 on two.
 | 8 | 52 | 27 | 57 | 324 | 508 | 4 | 304 | 816 (13.6 minutes) |
 | 2 | 70 | 30 | 221 | 627 | 1,231 | 5 | 656 | 1,892 (31.5 minutes) |
 | 6, beside a layout | 48 | 25 | 65 | 396 | 683 | 6 | 427 | 1,116 (18.6 minutes) |
-| 6, beside a layout and a synthesis, current tree | 63 | 36 | 87 | 545 | 850 | 8 | 431 | 1,289 (21.5 minutes) |
-| 2, current tree | 61 | 39 | 220 | 573 | 1,237 | 6 | 747 | 1,990 (33.2 minutes) |
+| 6, beside a layout and a synthesis, tree with 188 runs | 63 | 36 | 87 | 545 | 850 | 8 | 431 | 1,289 (21.5 minutes) |
+| 2, tree before the forced-close change and the new pick | 61 | 39 | 220 | 573 | 1,237 | 6 | 747 | 1,990 (33.2 minutes) |
+| 6, beside a layout, a synthesis and floorplan runs, current tree with 192 runs | 240 | 112 | 358 | 1,632 | 2,247 | 7 | 722 | 2,976 (49.6 minutes) |
 
 ### Layout
 
@@ -133,6 +134,7 @@ Each line is a missed target, a weakness or an item not yet built, with its reas
 while layout is incomplete.
 
 - Layout (`make pnr`) is incomplete. The scheduler queues have a new pick, which has not been laid out yet, and the scheduler has not been laid out. On the RTL before it, the write queue routed with no violation but missed setup by 39.7 ps at the slow corner on paths from its column readiness inputs through the pick to its outputs, which the port budgets leave 1,150 ps, and the read queue had -465.3 ps after clock tree synthesis and was stopped in global routing. Up to floorplanning the new pick gains about 115 ps in both queues, which by the write queue's loss after routing would leave the read queue short. The scheduler's own paths from its inputs through a queue's pick to its outputs show -392 ps at floorplanning, and only a registered column and row decision, a cycle on every command, would close them in its own layout. The front end misses hold by 50.8 ps (best of three runs), and the read return path does not route, with about 8,000 and 12,154 violations in the first detailed-routing pass of its two runs. (Synthesis and layout, Layout runs).
+- `.ci/run` on the current tree was timed only on six cores of a machine loaded about three times over, at 49.6 minutes against the 30-minute aim on eight. The two-core figure (33.2 minutes) is from the tree before the queues' new pick and its four new tests, so the 80-minute limit on two cores has not been measured on the current tree.
 - Hold repair adds many buffers, because the 50 ps clock uncertainty applies to hold as well (Synthesis and layout, Layout runs).
 - The design has 23,300 flops (`make flops`) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
 - The wait bound past the age cap (Interface specification, Wait bound) is asserted in every test but not proved (Verification plan, Known weaknesses).
