@@ -27,6 +27,7 @@ module phc_fpu (
     phc_fe_busy,
     phc_fe_port_valid,
     phc_sch_empty,
+    phc_sch_bus_active,
     phc_rrp_irf_empty,
     phc_ref_debt,
     phc_ref_claimed,
@@ -76,6 +77,7 @@ module phc_fpu (
   input wire phc_fe_busy;
   input wire phc_fe_port_valid;
   input wire [PHC_NUM_PC-1:0] phc_sch_empty;
+  input wire [PHC_NUM_PC-1:0] phc_sch_bus_active;
   input wire [PHC_NUM_PC-1:0] phc_rrp_irf_empty;
   input wire [PHC_NUM_PC*PHC_DEBT_W-1:0] phc_ref_debt;
   input wire [PHC_NUM_PC-1:0] phc_ref_claimed;
@@ -231,7 +233,7 @@ module phc_fpu (
     endcase
   end
 
-  wire phc_fpu_issue = phc_fpu_cmd && phc_fpu_hold_q;
+  wire phc_fpu_issue = phc_fpu_cmd && phc_fpu_hold_q && !(|phc_sch_bus_active);
 
   // sequencer
   always @(posedge clk or negedge rst_n) begin
