@@ -24,16 +24,8 @@ module phc_sch (
     phc_btt_refab_ok,
     phc_btt_bank_open,
     phc_btt_bank_row,
-    phc_sch_row_valid,
-    phc_sch_row_type,
-    phc_sch_row_bg,
-    phc_sch_row_ba,
-    phc_sch_row_addr,
-    phc_sch_col_valid,
-    phc_sch_col_type,
-    phc_sch_col_bg,
-    phc_sch_col_ba,
-    phc_sch_col_addr,
+    phc_btt_faw_next,
+    phc_btt_act_after_pre_ok,
     phc_phy_row_valid,
     phc_phy_row_type,
     phc_phy_row_bg,
@@ -64,6 +56,7 @@ module phc_sch (
     phc_sch_ref_grant,
     phc_sch_bank_busy,
     phc_sch_empty,
+    phc_sch_bus_active,
     phc_fpu_sch_hold,
     phc_fpu_row_valid,
     phc_fpu_row_type,
@@ -104,16 +97,8 @@ module phc_sch (
   input wire phc_btt_refab_ok;
   input wire [PHC_NUM_BANK-1:0] phc_btt_bank_open;
   input wire [PHC_NUM_BANK*PHC_ROW_W-1:0] phc_btt_bank_row;
-  output wire phc_sch_row_valid;
-  output wire [PHC_ROW_TYPE_W-1:0] phc_sch_row_type;
-  output wire [PHC_BG_W-1:0] phc_sch_row_bg;
-  output wire [PHC_BA_W-1:0] phc_sch_row_ba;
-  output wire [PHC_ROW_W-1:0] phc_sch_row_addr;
-  output wire phc_sch_col_valid;
-  output wire [PHC_COL_TYPE_W-1:0] phc_sch_col_type;
-  output wire [PHC_BG_W-1:0] phc_sch_col_bg;
-  output wire [PHC_BA_W-1:0] phc_sch_col_ba;
-  output wire [PHC_COL_W-1:0] phc_sch_col_addr;
+  input wire phc_btt_faw_next;
+  input wire [PHC_NUM_BANK-1:0] phc_btt_act_after_pre_ok;
   output wire phc_phy_row_valid;
   output wire [PHC_ROW_TYPE_W-1:0] phc_phy_row_type;
   output wire [PHC_BG_W-1:0] phc_phy_row_bg;
@@ -144,6 +129,7 @@ module phc_sch (
   output wire phc_sch_ref_grant;
   output wire [PHC_NUM_BANK-1:0] phc_sch_bank_busy;
   output wire phc_sch_empty;
+  output wire phc_sch_bus_active;
   input wire phc_fpu_sch_hold;
   input wire phc_fpu_row_valid;
   input wire [PHC_ROW_TYPE_W-1:0] phc_fpu_row_type;
@@ -192,6 +178,7 @@ module phc_sch (
 
   reg [PHC_NUM_BANK-1:0] phc_sch_bank_busy_q;
   reg phc_sch_empty_q;
+  reg phc_sch_bus_active_q;
 
   // configuration
   wire [PHC_T_WL_W-1:0] phc_sch_wl = phc_fpu_tbl[PHC_T_WL_LSB+:PHC_T_WL_W];
@@ -710,11 +697,13 @@ module phc_sch (
       phc_sch_seq_beat1_q <= 1'b0;
       phc_sch_wdata_valid_q <= 1'b0;
       phc_sch_empty_q <= 1'b1;
+      phc_sch_bus_active_q <= 1'b0;
     end else begin
       phc_sch_seq_valid_q <= phc_sch_seq_valid_d;
       phc_sch_seq_data_q <= phc_sch_seq_valid_q[0];
       phc_sch_seq_beat1_q <= phc_sch_seq_data_q;
       phc_sch_wdata_valid_q <= phc_sch_seq_data_q || phc_sch_seq_beat1_q;
+      phc_sch_bus_active_q <= phc_sch_col_win || (phc_sch_row_win && !phc_fpu_row_valid);
       phc_sch_empty_q <= phc_sch_rq_count_d == {RQ_CNT_W{1'b0}} &&
           phc_sch_wq_count_d == {WQ_CNT_W{1'b0}} && !phc_sch_seq_busy_d;
     end
@@ -733,16 +722,6 @@ module phc_sch (
   end
 
   // outputs
-  assign phc_sch_row_valid = phc_sch_row_win;
-  assign phc_sch_row_type = phc_sch_row_win_type;
-  assign phc_sch_row_bg = phc_sch_row_win_bank[PHC_BANK_W-1-:PHC_BG_W];
-  assign phc_sch_row_ba = phc_sch_row_win_bank[0+:PHC_BA_W];
-  assign phc_sch_row_addr = phc_sch_row_win_addr;
-  assign phc_sch_col_valid = phc_sch_col_win;
-  assign phc_sch_col_type = phc_sch_col_win_type;
-  assign phc_sch_col_bg = phc_sch_col_win_bank[PHC_BANK_W-1-:PHC_BG_W];
-  assign phc_sch_col_ba = phc_sch_col_win_bank[0+:PHC_BA_W];
-  assign phc_sch_col_addr = phc_sch_col_win_col;
   assign phc_phy_row_valid = phc_sch_phy_row_valid_q;
   assign phc_phy_row_type = phc_sch_phy_row_type_q;
   assign phc_phy_row_bg = phc_sch_phy_row_bank_q[PHC_BANK_W-1-:PHC_BG_W];
@@ -763,5 +742,6 @@ module phc_sch (
   assign phc_sch_ref_grant = phc_sch_sel_ref || phc_sch_sel_urgent;
   assign phc_sch_bank_busy = phc_sch_bank_busy_q;
   assign phc_sch_empty = phc_sch_empty_q;
+  assign phc_sch_bus_active = phc_sch_bus_active_q;
 
 endmodule
