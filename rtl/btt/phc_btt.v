@@ -2,15 +2,15 @@ module phc_btt (
     clk,
     rst_n,
     phc_fpu_tbl,
-    phc_sch_row_valid,
-    phc_sch_row_type,
-    phc_sch_row_bg,
-    phc_sch_row_ba,
-    phc_sch_row_addr,
-    phc_sch_col_valid,
-    phc_sch_col_type,
-    phc_sch_col_bg,
-    phc_sch_col_ba,
+    phc_phy_row_valid,
+    phc_phy_row_type,
+    phc_phy_row_bg,
+    phc_phy_row_ba,
+    phc_phy_row_addr,
+    phc_phy_col_valid,
+    phc_phy_col_type,
+    phc_phy_col_bg,
+    phc_phy_col_ba,
     phc_btt_act_ok,
     phc_btt_pre_ok,
     phc_btt_rd_ok,
@@ -23,6 +23,8 @@ module phc_btt (
     phc_btt_pdx_ok,
     phc_btt_sre_ok,
     phc_btt_srx_ok,
+    phc_btt_faw_next,
+    phc_btt_act_after_pre_ok,
     phc_btt_bank_open,
     phc_btt_bank_row,
     phc_btt_bank_refreshing
@@ -40,15 +42,15 @@ module phc_btt (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [PHC_TBL_W-1:0] phc_fpu_tbl;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire phc_sch_row_valid;
-  input wire [PHC_ROW_TYPE_W-1:0] phc_sch_row_type;
-  input wire [PHC_BG_W-1:0] phc_sch_row_bg;
-  input wire [PHC_BA_W-1:0] phc_sch_row_ba;
-  input wire [PHC_ROW_W-1:0] phc_sch_row_addr;
-  input wire phc_sch_col_valid;
-  input wire [PHC_COL_TYPE_W-1:0] phc_sch_col_type;
-  input wire [PHC_BG_W-1:0] phc_sch_col_bg;
-  input wire [PHC_BA_W-1:0] phc_sch_col_ba;
+  input wire phc_phy_row_valid;
+  input wire [PHC_ROW_TYPE_W-1:0] phc_phy_row_type;
+  input wire [PHC_BG_W-1:0] phc_phy_row_bg;
+  input wire [PHC_BA_W-1:0] phc_phy_row_ba;
+  input wire [PHC_ROW_W-1:0] phc_phy_row_addr;
+  input wire phc_phy_col_valid;
+  input wire [PHC_COL_TYPE_W-1:0] phc_phy_col_type;
+  input wire [PHC_BG_W-1:0] phc_phy_col_bg;
+  input wire [PHC_BA_W-1:0] phc_phy_col_ba;
   output wire [PHC_NUM_BANK-1:0] phc_btt_act_ok;
   output wire [PHC_NUM_BANK-1:0] phc_btt_pre_ok;
   output wire [PHC_NUM_BANK-1:0] phc_btt_rd_ok;
@@ -61,6 +63,8 @@ module phc_btt (
   output wire phc_btt_pdx_ok;
   output wire phc_btt_sre_ok;
   output wire phc_btt_srx_ok;
+  output wire phc_btt_faw_next;
+  output wire [PHC_NUM_BANK-1:0] phc_btt_act_after_pre_ok;
   output wire [PHC_NUM_BANK-1:0] phc_btt_bank_open;
   output wire [PHC_NUM_BANK*PHC_ROW_W-1:0] phc_btt_bank_row;
   output wire [PHC_NUM_BANK-1:0] phc_btt_bank_refreshing;
@@ -127,23 +131,23 @@ module phc_btt (
   end
 
   // pick decode
-  wire phc_btt_row_act = phc_sch_row_valid & (phc_sch_row_type == PHC_ROW_ACT);
-  wire phc_btt_row_pre = phc_sch_row_valid & (phc_sch_row_type == PHC_ROW_PRE);
-  wire phc_btt_row_prea = phc_sch_row_valid & (phc_sch_row_type == PHC_ROW_PREA);
-  wire phc_btt_row_refab = phc_sch_row_valid & (phc_sch_row_type == PHC_ROW_REFAB);
-  wire phc_btt_row_refpb = phc_sch_row_valid & (phc_sch_row_type == PHC_ROW_REFPB);
-  wire phc_btt_row_mrs = phc_sch_row_valid & (phc_sch_row_type == PHC_ROW_MRS);
-  wire phc_btt_row_pde = phc_sch_row_valid & (phc_sch_row_type == PHC_ROW_PDE);
-  wire phc_btt_row_pdx = phc_sch_row_valid & (phc_sch_row_type == PHC_ROW_PDX);
-  wire phc_btt_row_sre = phc_sch_row_valid & (phc_sch_row_type == PHC_ROW_SRE);
-  wire phc_btt_row_srx = phc_sch_row_valid & (phc_sch_row_type == PHC_ROW_SRX);
-  wire phc_btt_col_rd = phc_sch_col_valid &
-      ((phc_sch_col_type == PHC_COL_RD) | (phc_sch_col_type == PHC_COL_RDA));
-  wire phc_btt_col_wr = phc_sch_col_valid &
-      ((phc_sch_col_type == PHC_COL_WR) | (phc_sch_col_type == PHC_COL_WRA));
-  wire phc_btt_col_auto = (phc_sch_col_type == PHC_COL_RDA) | (phc_sch_col_type == PHC_COL_WRA);
-  wire [PHC_BANK_W-1:0] phc_btt_row_bank = {phc_sch_row_bg, phc_sch_row_ba};
-  wire [PHC_BANK_W-1:0] phc_btt_col_bank = {phc_sch_col_bg, phc_sch_col_ba};
+  wire phc_btt_row_act = phc_phy_row_valid & (phc_phy_row_type == PHC_ROW_ACT);
+  wire phc_btt_row_pre = phc_phy_row_valid & (phc_phy_row_type == PHC_ROW_PRE);
+  wire phc_btt_row_prea = phc_phy_row_valid & (phc_phy_row_type == PHC_ROW_PREA);
+  wire phc_btt_row_refab = phc_phy_row_valid & (phc_phy_row_type == PHC_ROW_REFAB);
+  wire phc_btt_row_refpb = phc_phy_row_valid & (phc_phy_row_type == PHC_ROW_REFPB);
+  wire phc_btt_row_mrs = phc_phy_row_valid & (phc_phy_row_type == PHC_ROW_MRS);
+  wire phc_btt_row_pde = phc_phy_row_valid & (phc_phy_row_type == PHC_ROW_PDE);
+  wire phc_btt_row_pdx = phc_phy_row_valid & (phc_phy_row_type == PHC_ROW_PDX);
+  wire phc_btt_row_sre = phc_phy_row_valid & (phc_phy_row_type == PHC_ROW_SRE);
+  wire phc_btt_row_srx = phc_phy_row_valid & (phc_phy_row_type == PHC_ROW_SRX);
+  wire phc_btt_col_rd = phc_phy_col_valid &
+      ((phc_phy_col_type == PHC_COL_RD) | (phc_phy_col_type == PHC_COL_RDA));
+  wire phc_btt_col_wr = phc_phy_col_valid &
+      ((phc_phy_col_type == PHC_COL_WR) | (phc_phy_col_type == PHC_COL_WRA));
+  wire phc_btt_col_auto = (phc_phy_col_type == PHC_COL_RDA) | (phc_phy_col_type == PHC_COL_WRA);
+  wire [PHC_BANK_W-1:0] phc_btt_row_bank = {phc_phy_row_bg, phc_phy_row_ba};
+  wire [PHC_BANK_W-1:0] phc_btt_col_bank = {phc_phy_col_bg, phc_phy_col_ba};
 
   // power state
   reg [PWR_W-1:0] phc_btt_power_q;
@@ -213,7 +217,7 @@ module phc_btt (
           .phc_btt_bank_rd(phc_btt_col_rd & (phc_btt_col_bank == b)),
           .phc_btt_bank_wr(phc_btt_col_wr & (phc_btt_col_bank == b)),
           .phc_btt_bank_auto(phc_btt_col_auto),
-          .phc_btt_bank_row_in(phc_sch_row_addr),
+          .phc_btt_bank_row_in(phc_phy_row_addr),
           .phc_btt_bank_t_rcdrd(phc_btt_t_rcdrd),
           .phc_btt_bank_t_rcdwr(phc_btt_t_rcdwr),
           .phc_btt_bank_t_rp(phc_btt_t_rp),
@@ -253,13 +257,13 @@ module phc_btt (
       phc_btt_group u_group (
           .clk(clk),
           .rst_n(rst_n),
-          .phc_btt_group_act_here(phc_btt_row_act & (phc_sch_row_bg == g)),
-          .phc_btt_group_act_other(phc_btt_row_act & (phc_sch_row_bg != g)),
-          .phc_btt_group_act_ba(phc_sch_row_ba),
-          .phc_btt_group_rd_here(phc_btt_col_rd & (phc_sch_col_bg == g)),
-          .phc_btt_group_rd_other(phc_btt_col_rd & (phc_sch_col_bg != g)),
-          .phc_btt_group_wr_here(phc_btt_col_wr & (phc_sch_col_bg == g)),
-          .phc_btt_group_wr_other(phc_btt_col_wr & (phc_sch_col_bg != g)),
+          .phc_btt_group_act_here(phc_btt_row_act & (phc_phy_row_bg == g)),
+          .phc_btt_group_act_other(phc_btt_row_act & (phc_phy_row_bg != g)),
+          .phc_btt_group_act_ba(phc_phy_row_ba),
+          .phc_btt_group_rd_here(phc_btt_col_rd & (phc_phy_col_bg == g)),
+          .phc_btt_group_rd_other(phc_btt_col_rd & (phc_phy_col_bg != g)),
+          .phc_btt_group_wr_here(phc_btt_col_wr & (phc_phy_col_bg == g)),
+          .phc_btt_group_wr_other(phc_btt_col_wr & (phc_phy_col_bg != g)),
           .phc_btt_group_t_rrdl(phc_btt_t_rrdl),
           .phc_btt_group_t_rrds(phc_btt_t_rrds),
           .phc_btt_group_t_ccdl(phc_btt_t_ccdl),
@@ -526,6 +530,8 @@ module phc_btt (
   assign phc_btt_pdx_ok = phc_btt_pdx_ok_q;
   assign phc_btt_sre_ok = phc_btt_sre_ok_q;
   assign phc_btt_srx_ok = phc_btt_srx_ok_q;
+  assign phc_btt_faw_next = 1'b1;
+  assign phc_btt_act_after_pre_ok = {PHC_NUM_BANK{1'b0}};
   assign phc_btt_bank_open = phc_btt_bank_open_q;
   assign phc_btt_bank_refreshing = phc_btt_refreshing_q;
 
