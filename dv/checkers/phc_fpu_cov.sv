@@ -8,7 +8,7 @@ module phc_fpu_cov (
     input logic phc_fpu_debt0_paid,
     input logic phc_fpu_debt1_paid,
     input logic phc_fpu_pd_leave,
-    input logic phc_fpu_issue,
+    input logic phc_fpu_go,
     input logic phc_fe_port_valid,
     input logic phc_fe_busy,
     input logic [1:0] phc_sch_empty,
@@ -82,7 +82,7 @@ module phc_fpu_cov (
         cov_fpu_switch.sample(phc_fpu_point_q, phc_fpu_target_q,
                               !(phc_fpu_debt0_paid && phc_fpu_debt1_paid));
       if (phc_fpu_state_q == STATE_PD_ENTER && phc_fpu_pd_leave) cov_fpu_power.sample(1);
-      else if (phc_fpu_state_q == STATE_PD_ENTER && phc_fpu_issue) cov_fpu_power.sample(0);
+      else if (phc_fpu_state_q == STATE_PD_ENTER && phc_fpu_go) cov_fpu_power.sample(0);
       if (phc_fpu_state_q == STATE_PD && phc_fpu_pd_leave && !leave_seen) begin
         if (phc_fpu_switch_pending_q) cov_fpu_power.sample(5);
         else if (port_q) cov_fpu_power.sample(2);
@@ -108,7 +108,7 @@ bind phc_fpu phc_fpu_cov u_phc_fpu_cov (
     .phc_fpu_debt0_paid      (phc_fpu_debt0_paid),
     .phc_fpu_debt1_paid      (phc_fpu_debt1_paid),
     .phc_fpu_pd_leave        (phc_fpu_pd_leave),
-    .phc_fpu_issue           (phc_fpu_issue),
+    .phc_fpu_go           (phc_fpu_go),
     .phc_fe_port_valid       (phc_fe_port_valid),
     .phc_fe_busy             (phc_fe_busy),
     .phc_sch_empty           (phc_sch_empty),

@@ -18,10 +18,8 @@ module phc_fpu (
     phc_fpu_row_type,
     phc_fpu_row_addr,
     phc_btt_pde_ok,
-    phc_btt_pdx_ok,
     phc_btt_sre_ok,
     phc_btt_srx_ok,
-    phc_btt_mrs_ok,
     phc_btt_prea_ok,
     phc_fe_quiet,
     phc_fe_busy,
@@ -68,10 +66,8 @@ module phc_fpu (
   output wire [PHC_ROW_TYPE_W-1:0] phc_fpu_row_type;
   output wire [PHC_ROW_W-1:0] phc_fpu_row_addr;
   input wire [PHC_NUM_PC-1:0] phc_btt_pde_ok;
-  input wire [PHC_NUM_PC-1:0] phc_btt_pdx_ok;
   input wire [PHC_NUM_PC-1:0] phc_btt_sre_ok;
   input wire [PHC_NUM_PC-1:0] phc_btt_srx_ok;
-  input wire [PHC_NUM_PC-1:0] phc_btt_mrs_ok;
   input wire [PHC_NUM_PC-1:0] phc_btt_prea_ok;
   input wire phc_fe_quiet;
   input wire phc_fe_busy;
@@ -141,6 +137,11 @@ module phc_fpu (
   reg phc_fpu_stop_q;
   reg phc_fpu_idle_q;
   reg [PHC_C_PD_IDLE_W-1:0] phc_fpu_idle_cnt_q;
+  reg phc_fpu_go_q;
+  reg [PHC_ROW_TYPE_W-1:0] phc_fpu_go_type_q;
+  reg [PHC_ROW_W-1:0] phc_fpu_go_addr_q;
+  reg [PHC_ROW_TYPE_W-1:0] phc_fpu_last_q;
+  reg [PHC_T_XS_W-1:0] phc_fpu_since_q;
 
   // active configuration fields
   wire phc_fpu_pd_en = phc_fpu_cfg_q[PHC_C_PD_EN_LSB];
@@ -173,14 +174,43 @@ module phc_fpu (
       (phc_fpu_idle_seen >= {1'b0, phc_fpu_pd_idle});
   wire phc_fpu_pd_leave = !phc_fpu_idle_q || phc_fpu_switch_pending_q || phc_fpu_claim;
 
-  // the power-down hold takes effect in the cycle of the decision
-  wire phc_fpu_hold = phc_fpu_hold_q || phc_fpu_pd_start;
+  // own command spacing
+  // a go reaches the buses two cycles later and the trackers count it one cycle after that, so the
+  // unit spaces its own commands from its last go. no command of the schedulers lies between two
+  // gos, which makes this the only bound for MRS, PDX and the clock request after SRE.
+  wire [PHC_T_MRD_W-1:0] phc_fpu_mrd = phc_fpu_tbl_q[PHC_T_MRD_LSB+:PHC_T_MRD_W];
+  wire [PHC_T_XP_W-1:0] phc_fpu_xp = phc_fpu_tbl_q[PHC_T_XP_LSB+:PHC_T_XP_W];
+  wire [PHC_T_XS_W-1:0] phc_fpu_xs = phc_fpu_tbl_q[PHC_T_XS_LSB+:PHC_T_XS_W];
+  wire [PHC_T_CKESR_W-1:0] phc_fpu_ckesr = phc_fpu_tbl_q[PHC_T_CKESR_LSB+:PHC_T_CKESR_W];
+  wire [PHC_T_PD_W-1:0] phc_fpu_tpd = phc_fpu_tbl_q[PHC_T_PD_LSB+:PHC_T_PD_W];
+  wire [PHC_T_RP_W-1:0] phc_fpu_rp = phc_fpu_tbl_q[PHC_T_RP_LSB+:PHC_T_RP_W];
+
+  // SRX is spaced from SRE by the handshake, which may load a table with another tCKESR
+  reg [PHC_T_XS_W-1:0] phc_fpu_gap;
+  always @(*) begin
+    case (phc_fpu_last_q)
+      PHC_ROW_MRS: phc_fpu_gap = {{(PHC_T_XS_W - PHC_T_MRD_W) {1'b0}}, phc_fpu_mrd};
+      PHC_ROW_PDE: phc_fpu_gap = {{(PHC_T_XS_W - PHC_T_PD_W) {1'b0}}, phc_fpu_tpd};
+      PHC_ROW_PDX: phc_fpu_gap = {{(PHC_T_XS_W - PHC_T_XP_W) {1'b0}}, phc_fpu_xp};
+      PHC_ROW_SRX: phc_fpu_gap = phc_fpu_xs;
+      PHC_ROW_PREA: phc_fpu_gap = {{(PHC_T_XS_W - PHC_T_RP_W) {1'b0}}, phc_fpu_rp};
+      default: phc_fpu_gap = {{(PHC_T_XS_W - 1) {1'b0}}, 1'b1};
+    endcase
+  end
+
+  wire phc_fpu_spaced = (phc_fpu_since_q >= phc_fpu_gap);
+  // the release and the clock request take effect a cycle after the decision, one cycle ahead of
+  // a command decided with them, so they wait one cycle more
+  wire phc_fpu_mrs_settled = ({1'b0, phc_fpu_since_q} >
+      {{(PHC_T_XS_W + 1 - PHC_T_MRD_W) {1'b0}}, phc_fpu_mrd});
+  wire phc_fpu_sre_settled = ({1'b0, phc_fpu_since_q} >
+      {{(PHC_T_XS_W + 1 - PHC_T_CKESR_W) {1'b0}}, phc_fpu_ckesr});
 
   // clock-change handshake
   // the acknowledge point skips the synchronizer because it is read only in the first cycle of a
   // request in which the synchronized acknowledge is high, a cycle or more after the point settled
   wire phc_fpu_in_handshake = (phc_fpu_state_q == S_INIT_CLOCK) || (phc_fpu_state_q == S_SR_CLOCK);
-  wire phc_fpu_handshake_allowed = (phc_fpu_state_q == S_INIT_CLOCK) || (&phc_btt_srx_ok);
+  wire phc_fpu_handshake_allowed = (phc_fpu_state_q == S_INIT_CLOCK) || phc_fpu_sre_settled;
   wire phc_fpu_handshake_grant = phc_fpu_in_handshake && (phc_fpu_handshake_q == HANDSHAKE_WAIT) &&
       phc_clk_ack_sync && (phc_clk_ack_point == phc_fpu_clk_point_q);
   wire phc_fpu_handshake_finish = phc_fpu_in_handshake && (phc_fpu_handshake_q == HANDSHAKE_DONE) &&
@@ -198,42 +228,67 @@ module phc_fpu (
   // power and mode-register commands
   wire [PHC_MR_VAL_W-1:0] phc_fpu_mr_value = phc_fpu_tbl_q[PHC_T_MR_LSB+PHC_MR_VAL_W*phc_fpu_mr_idx_q+:
       PHC_MR_VAL_W];
+  wire [PHC_ROW_W-1:0] phc_fpu_mr_addr = {
+    {(PHC_ROW_W - PHC_MR_IDX_LSB - PHC_MR_IDX_W) {1'b0}}, 1'b0, phc_fpu_mr_idx_q, phc_fpu_mr_value
+  };
 
-  reg phc_fpu_cmd;
-  reg [PHC_ROW_TYPE_W-1:0] phc_fpu_cmd_type;
+  reg phc_fpu_want;
+  reg [PHC_ROW_TYPE_W-1:0] phc_fpu_want_type;
   always @(*) begin
-    phc_fpu_cmd = 1'b0;
-    phc_fpu_cmd_type = PHC_ROW_MRS;
+    phc_fpu_want = 1'b0;
+    phc_fpu_want_type = PHC_ROW_MRS;
     case (phc_fpu_state_q)
       S_MRS: begin
-        phc_fpu_cmd = !phc_fpu_mr_done_q && (&phc_btt_mrs_ok);
-        phc_fpu_cmd_type = PHC_ROW_MRS;
+        phc_fpu_want = !phc_fpu_mr_done_q;
+        phc_fpu_want_type = PHC_ROW_MRS;
       end
       S_PREA: begin
-        phc_fpu_cmd = &phc_btt_prea_ok;
-        phc_fpu_cmd_type = PHC_ROW_PREA;
+        phc_fpu_want = &phc_btt_prea_ok;
+        phc_fpu_want_type = PHC_ROW_PREA;
       end
       S_SRE: begin
-        phc_fpu_cmd = &phc_btt_sre_ok;
-        phc_fpu_cmd_type = PHC_ROW_SRE;
+        phc_fpu_want = &phc_btt_sre_ok;
+        phc_fpu_want_type = PHC_ROW_SRE;
       end
       S_SRX: begin
-        phc_fpu_cmd = &phc_btt_srx_ok;
-        phc_fpu_cmd_type = PHC_ROW_SRX;
+        phc_fpu_want = &phc_btt_srx_ok;
+        phc_fpu_want_type = PHC_ROW_SRX;
       end
       S_PD_ENTER: begin
-        phc_fpu_cmd = !phc_fpu_pd_leave && (&phc_btt_pde_ok);
-        phc_fpu_cmd_type = PHC_ROW_PDE;
+        phc_fpu_want = !phc_fpu_pd_leave && (&phc_btt_pde_ok);
+        phc_fpu_want_type = PHC_ROW_PDE;
       end
       S_PD: begin
-        phc_fpu_cmd = phc_fpu_pd_leave && (&phc_btt_pdx_ok);
-        phc_fpu_cmd_type = PHC_ROW_PDX;
+        phc_fpu_want = phc_fpu_pd_leave;
+        phc_fpu_want_type = PHC_ROW_PDX;
       end
       default: ;
     endcase
   end
 
-  wire phc_fpu_issue = phc_fpu_cmd && phc_fpu_hold_q && !(|phc_sch_bus_active);
+  // go only once every scheduler command is counted by the trackers
+  wire phc_fpu_go = phc_fpu_want && phc_fpu_spaced && phc_fpu_hold_q && !(|phc_sch_bus_active);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_fpu_go_q <= 1'b0;
+      phc_fpu_go_type_q <= PHC_ROW_MRS;
+      phc_fpu_go_addr_q <= {PHC_ROW_W{1'b0}};
+      phc_fpu_last_q <= PHC_ROW_MRS;
+      phc_fpu_since_q <= {PHC_T_XS_W{1'b1}};
+    end else begin
+      phc_fpu_go_q <= phc_fpu_go;
+      if (phc_fpu_go) begin
+        phc_fpu_go_type_q <= phc_fpu_want_type;
+        phc_fpu_go_addr_q <= (phc_fpu_want_type == PHC_ROW_MRS) ? phc_fpu_mr_addr :
+            {PHC_ROW_W{1'b0}};
+        phc_fpu_last_q <= phc_fpu_want_type;
+        phc_fpu_since_q <= {{(PHC_T_XS_W - 1) {1'b0}}, 1'b1};
+      end else if (phc_fpu_since_q != {PHC_T_XS_W{1'b1}}) begin
+        phc_fpu_since_q <= phc_fpu_since_q + 1'b1;
+      end
+    end
+  end
 
   // sequencer
   always @(posedge clk or negedge rst_n) begin
@@ -301,6 +356,21 @@ module phc_fpu (
         phc_fpu_point_q <= phc_fpu_clk_point_q;
       end
 
+      // power state and refresh restart follow the command onto the bus
+      if (phc_fpu_go_q) begin
+        case (phc_fpu_go_type_q)
+          PHC_ROW_PDE: phc_fpu_pd_q <= 1'b1;
+          PHC_ROW_PDX: phc_fpu_pd_q <= 1'b0;
+          PHC_ROW_SRE: phc_fpu_sr_q <= 1'b1;
+          PHC_ROW_SRX: begin
+            phc_fpu_sr_q <= 1'b0;
+            phc_fpu_ref_restart_q <= 1'b1;
+            phc_fpu_ref_exit_q <= 1'b1;
+          end
+          default: ;
+        endcase
+      end
+
       case (phc_fpu_state_q)
         S_INIT_CLOCK: begin
           if (phc_fpu_handshake_finish) begin
@@ -331,7 +401,7 @@ module phc_fpu (
         // finds every command allowed
         S_MRS: begin
           if (phc_fpu_mr_done_q) begin
-            if (&phc_btt_mrs_ok) begin
+            if (phc_fpu_mrs_settled) begin
               phc_fpu_mr_done_q <= 1'b0;
               phc_fpu_ref_exit_q <= 1'b0;
               phc_fpu_ref_run_q <= 1'b1;
@@ -341,7 +411,7 @@ module phc_fpu (
               phc_fpu_switching_q <= 1'b0;
               phc_fpu_state_q <= S_RUN;
             end
-          end else if (phc_fpu_issue) begin
+          end else if (phc_fpu_go) begin
             phc_fpu_mr_idx_q <= phc_fpu_mr_idx_q + 3'd1;
             if (phc_fpu_mr_idx_q == MR_LAST) begin
               phc_fpu_mr_done_q <= 1'b1;
@@ -349,16 +419,20 @@ module phc_fpu (
           end
         end
 
+        // the hold stays up for a cycle after PDX, while its go is loaded into the buses
         S_RUN: begin
           if (phc_fpu_switch_pending_q) begin
             phc_fpu_switch_pending_q <= 1'b0;
             phc_fpu_switching_q <= 1'b1;
             phc_fpu_fe_enable_q <= 1'b0;
             phc_fpu_drain_wait_q <= 2'd0;
+            phc_fpu_hold_q <= 1'b0;
             phc_fpu_state_q <= S_DRAIN;
-          end else if (phc_fpu_pd_start) begin
-            phc_fpu_hold_q  <= 1'b1;
-            phc_fpu_state_q <= S_PD_ENTER;
+          end else begin
+            phc_fpu_hold_q <= phc_fpu_pd_start;
+            if (phc_fpu_pd_start) begin
+              phc_fpu_state_q <= S_PD_ENTER;
+            end
           end
         end
 
@@ -380,14 +454,13 @@ module phc_fpu (
         end
 
         S_PREA: begin
-          if (phc_fpu_issue) begin
+          if (phc_fpu_go) begin
             phc_fpu_state_q <= S_SRE;
           end
         end
 
         S_SRE: begin
-          if (phc_fpu_issue) begin
-            phc_fpu_sr_q <= 1'b1;
+          if (phc_fpu_go) begin
             phc_fpu_clk_point_q <= phc_fpu_target_q;
             phc_fpu_state_q <= S_SR_CLOCK;
           end
@@ -400,29 +473,23 @@ module phc_fpu (
         end
 
         S_SRX: begin
-          if (phc_fpu_issue) begin
-            phc_fpu_sr_q <= 1'b0;
-            phc_fpu_ref_restart_q <= 1'b1;
-            phc_fpu_ref_exit_q <= 1'b1;
+          if (phc_fpu_go) begin
             phc_fpu_mr_idx_q <= 3'd0;
-            phc_fpu_state_q <= S_MRS;
+            phc_fpu_state_q  <= S_MRS;
           end
         end
 
         S_PD_ENTER: begin
-          if (phc_fpu_pd_leave) begin
+          if (phc_fpu_go) begin
+            phc_fpu_state_q <= S_PD;
+          end else if (phc_fpu_pd_leave) begin
             phc_fpu_hold_q  <= 1'b0;
             phc_fpu_state_q <= S_RUN;
-          end else if (phc_fpu_issue) begin
-            phc_fpu_pd_q <= 1'b1;
-            phc_fpu_state_q <= S_PD;
           end
         end
 
         S_PD: begin
-          if (phc_fpu_issue) begin
-            phc_fpu_pd_q <= 1'b0;
-            phc_fpu_hold_q <= 1'b0;
+          if (phc_fpu_go) begin
             phc_fpu_state_q <= S_RUN;
           end
         end
@@ -456,16 +523,14 @@ module phc_fpu (
   assign phc_fpu_tbl = phc_fpu_tbl_q;
   assign phc_fpu_cfg = phc_fpu_cfg_q;
   assign phc_fpu_fe_enable = phc_fpu_fe_enable_q;
-  assign phc_fpu_sch_hold = phc_fpu_hold;
+  assign phc_fpu_sch_hold = phc_fpu_hold_q;
   assign phc_fpu_ref_run = phc_fpu_ref_run_q;
   assign phc_fpu_ref_freeze = phc_fpu_stop_q;
   assign phc_fpu_ref_restart = phc_fpu_ref_restart_q;
   assign phc_fpu_ref_exit = phc_fpu_ref_exit_q;
-  assign phc_fpu_row_valid = phc_fpu_issue;
-  assign phc_fpu_row_type = phc_fpu_cmd_type;
-  assign phc_fpu_row_addr = (phc_fpu_state_q == S_MRS) ? {
-    {(PHC_ROW_W - PHC_MR_IDX_LSB - PHC_MR_IDX_W) {1'b0}}, 1'b0, phc_fpu_mr_idx_q, phc_fpu_mr_value
-  } : {PHC_ROW_W{1'b0}};
+  assign phc_fpu_row_valid = phc_fpu_go_q;
+  assign phc_fpu_row_type = phc_fpu_go_type_q;
+  assign phc_fpu_row_addr = phc_fpu_go_addr_q;
   assign phc_clk_req = phc_fpu_clk_req_q;
   assign phc_clk_point = phc_fpu_clk_point_q;
   assign phc_dev_reset_n = phc_fpu_dev_reset_n_q;
