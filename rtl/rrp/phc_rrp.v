@@ -13,6 +13,7 @@ module phc_rrp (
     phc_sch_irf_push,
     phc_sch_irf_slot,
     phc_rrp_irf_ready,
+    phc_rrp_irf_one_free,
     phc_rrp_irf_empty,
     phc_phy_rdata_valid,
     phc_phy_rdata,
@@ -44,6 +45,7 @@ module phc_rrp (
   input wire [PHC_NUM_PC-1:0] phc_sch_irf_push;
   input wire [PHC_NUM_PC*PHC_RSLOT_W-1:0] phc_sch_irf_slot;
   output wire [PHC_NUM_PC-1:0] phc_rrp_irf_ready;
+  output wire [PHC_NUM_PC-1:0] phc_rrp_irf_one_free;
   output wire [PHC_NUM_PC-1:0] phc_rrp_irf_empty;
   input wire [PHC_NUM_PC-1:0] phc_phy_rdata_valid;
   input wire [PHC_NUM_PC*PHC_PHY_DATA_W-1:0] phc_phy_rdata;
@@ -85,6 +87,7 @@ module phc_rrp (
           .phc_phy_rdata_valid (phc_phy_rdata_valid[p]),
           .phc_phy_rdata       (phc_phy_rdata[p*PHC_PHY_DATA_W+:PHC_PHY_DATA_W]),
           .phc_rrp_irf_ready   (phc_rrp_irf_ready[p]),
+          .phc_rrp_irf_one_free(phc_rrp_irf_one_free[p]),
           .phc_rrp_irf_empty   (phc_rrp_irf_empty[p]),
           .phc_rrp_orphan_pulse(phc_rrp_orphan_pulse[p]),
           .phc_rrp_wr_en       (phc_rrp_wr_en[p]),

@@ -6,6 +6,7 @@ module phc_rrp_capture (
     phc_phy_rdata_valid,
     phc_phy_rdata,
     phc_rrp_irf_ready,
+    phc_rrp_irf_one_free,
     phc_rrp_irf_empty,
     phc_rrp_orphan_pulse,
     phc_rrp_wr_en,
@@ -28,6 +29,7 @@ module phc_rrp_capture (
   input wire phc_phy_rdata_valid;
   input wire [PHC_PHY_DATA_W-1:0] phc_phy_rdata;
   output wire phc_rrp_irf_ready;
+  output wire phc_rrp_irf_one_free;
   output wire phc_rrp_irf_empty;
   output wire phc_rrp_orphan_pulse;
   output wire phc_rrp_wr_en;
@@ -38,11 +40,15 @@ module phc_rrp_capture (
   output wire [PHC_RSLOT_W-1:0] phc_rrp_done_slot;
 
   localparam integer IRF_PTR_W = $clog2(PHC_IRF_DEPTH);
+  // a read is pushed from the bus, a cycle after the pick that saw ready, so ready leaves room for
+  // one more push in flight, and one_free lets the scheduler take the last entry when none is
+  localparam [IRF_PTR_W:0] IRF_LAST = PHC_IRF_DEPTH[IRF_PTR_W:0] - 1'b1;
 
   reg phc_rrp_beat_valid_s0_q;
   reg [PHC_PHY_DATA_W-1:0] phc_rrp_beat_data_s0_q;
   reg phc_rrp_beat_odd_q;
   reg phc_rrp_irf_ready_q;
+  reg phc_rrp_irf_one_free_q;
   reg phc_rrp_irf_empty_q;
   reg phc_rrp_orphan_q;
 
@@ -94,19 +100,22 @@ module phc_rrp_capture (
     if (!rst_n) begin
       phc_rrp_beat_odd_q  <= 1'b0;
       phc_rrp_irf_ready_q <= 1'b0;
+      phc_rrp_irf_one_free_q <= 1'b0;
       phc_rrp_irf_empty_q <= 1'b1;
       phc_rrp_orphan_q    <= 1'b0;
     end else begin
       if (phc_rrp_beat_take) begin
         phc_rrp_beat_odd_q <= !phc_rrp_beat_odd_q;
       end
-      phc_rrp_irf_ready_q <= !phc_rrp_irf_count_d[IRF_PTR_W];
+      phc_rrp_irf_ready_q <= phc_rrp_irf_count_d < IRF_LAST;
+      phc_rrp_irf_one_free_q <= phc_rrp_irf_count_d == IRF_LAST;
       phc_rrp_irf_empty_q <= (phc_rrp_irf_count_d == {(IRF_PTR_W + 1) {1'b0}});
       phc_rrp_orphan_q    <= phc_rrp_beat_valid_s0_q && phc_rrp_irf_fifo_empty;
     end
   end
 
   assign phc_rrp_irf_ready = phc_rrp_irf_ready_q;
+  assign phc_rrp_irf_one_free = phc_rrp_irf_one_free_q;
   assign phc_rrp_irf_empty = phc_rrp_irf_empty_q;
   assign phc_rrp_orphan_pulse = phc_rrp_orphan_q;
 

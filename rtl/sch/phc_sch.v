@@ -46,6 +46,7 @@ module phc_sch (
     phc_sch_irf_push,
     phc_sch_irf_slot,
     phc_rrp_irf_ready,
+    phc_rrp_irf_one_free,
     phc_ref_claim,
     phc_ref_force,
     phc_ref_req_valid,
@@ -119,6 +120,7 @@ module phc_sch (
   output wire phc_sch_irf_push;
   output wire [PHC_RSLOT_W-1:0] phc_sch_irf_slot;
   input wire phc_rrp_irf_ready;
+  input wire phc_rrp_irf_one_free;
   input wire [PHC_NUM_BANK-1:0] phc_ref_claim;
   input wire [PHC_NUM_BANK-1:0] phc_ref_force;
   input wire phc_ref_req_valid;
@@ -179,6 +181,9 @@ module phc_sch (
   reg [PHC_NUM_BANK-1:0] phc_sch_bank_busy_q;
   reg phc_sch_empty_q;
   reg phc_sch_bus_active_q;
+  reg phc_sch_ref_grant_q;
+  reg phc_sch_irf_push_q;
+  reg [PHC_RSLOT_W-1:0] phc_sch_irf_slot_q;
 
   // configuration
   wire [PHC_T_WL_W-1:0] phc_sch_wl = phc_fpu_tbl[PHC_T_WL_LSB+:PHC_T_WL_W];
@@ -266,6 +271,145 @@ module phc_sch (
   wire [WQ_CNT_W-1:0] phc_sch_wq_count_q;
   wire [WQ_CNT_W-1:0] phc_sch_wq_count_d;
 
+  // registered "parameter above one cycle" flags of the active table
+  reg phc_sch_ccds_long_q;
+  reg phc_sch_ccdl_long_q;
+  reg phc_sch_rrds_long_q;
+  reg phc_sch_rrdl_long_q;
+  reg phc_sch_rp_long_q;
+  reg phc_sch_ras_long_q;
+  reg phc_sch_rtp_long_q;
+  reg phc_sch_rtw_long_q;
+  reg phc_sch_rfcab_long_q;
+  reg phc_sch_rfcpb_long_q;
+  reg phc_sch_rrefd_long_q;
+  reg phc_sch_mrd_long_q;
+  reg phc_sch_xp_long_q;
+  reg phc_sch_xs_long_q;
+
+  // the table changes only at a configuration load with both buses idle, so the flags may trail it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_sch_ccds_long_q  <= 1'b1;
+      phc_sch_ccdl_long_q  <= 1'b1;
+      phc_sch_rrds_long_q  <= 1'b1;
+      phc_sch_rrdl_long_q  <= 1'b1;
+      phc_sch_rp_long_q    <= 1'b1;
+      phc_sch_ras_long_q   <= 1'b1;
+      phc_sch_rtp_long_q   <= 1'b1;
+      phc_sch_rtw_long_q   <= 1'b1;
+      phc_sch_rfcab_long_q <= 1'b1;
+      phc_sch_rfcpb_long_q <= 1'b1;
+      phc_sch_rrefd_long_q <= 1'b1;
+      phc_sch_mrd_long_q   <= 1'b1;
+      phc_sch_xp_long_q    <= 1'b1;
+      phc_sch_xs_long_q    <= 1'b1;
+    end else begin
+      phc_sch_ccds_long_q  <= |phc_fpu_tbl[PHC_T_CCDS_LSB+1+:PHC_T_CCDS_W-1];
+      phc_sch_ccdl_long_q  <= |phc_fpu_tbl[PHC_T_CCDL_LSB+1+:PHC_T_CCDL_W-1];
+      phc_sch_rrds_long_q  <= |phc_fpu_tbl[PHC_T_RRDS_LSB+1+:PHC_T_RRDS_W-1];
+      phc_sch_rrdl_long_q  <= |phc_fpu_tbl[PHC_T_RRDL_LSB+1+:PHC_T_RRDL_W-1];
+      phc_sch_rp_long_q    <= |phc_fpu_tbl[PHC_T_RP_LSB+1+:PHC_T_RP_W-1];
+      phc_sch_ras_long_q   <= |phc_fpu_tbl[PHC_T_RAS_LSB+1+:PHC_T_RAS_W-1];
+      phc_sch_rtp_long_q   <= |phc_fpu_tbl[PHC_T_RTP_LSB+1+:PHC_T_RTP_W-1];
+      phc_sch_rtw_long_q   <= |phc_fpu_tbl[PHC_T_RTW_LSB+1+:PHC_T_RTW_W-1];
+      phc_sch_rfcab_long_q <= |phc_fpu_tbl[PHC_T_RFCAB_LSB+1+:PHC_T_RFCAB_W-1];
+      phc_sch_rfcpb_long_q <= |phc_fpu_tbl[PHC_T_RFCPB_LSB+1+:PHC_T_RFCPB_W-1];
+      phc_sch_rrefd_long_q <= |phc_fpu_tbl[PHC_T_RREFD_LSB+1+:PHC_T_RREFD_W-1];
+      phc_sch_mrd_long_q   <= |phc_fpu_tbl[PHC_T_MRD_LSB+1+:PHC_T_MRD_W-1];
+      phc_sch_xp_long_q    <= |phc_fpu_tbl[PHC_T_XP_LSB+1+:PHC_T_XP_W-1];
+      phc_sch_xs_long_q    <= |phc_fpu_tbl[PHC_T_XS_LSB+1+:PHC_T_XS_W-1];
+    end
+  end
+
+  // command on the bus, not yet counted by the tracker
+  wire [PHC_BANK_W-1:0] phc_sch_bus_row_bank = phc_sch_phy_row_bank_q;
+  wire [PHC_BANK_W-1:0] phc_sch_bus_col_bank = phc_sch_phy_col_bank_q;
+  wire [PHC_BG_W-1:0] phc_sch_bus_row_bg = phc_sch_bus_row_bank[PHC_BANK_W-1-:PHC_BG_W];
+  wire [PHC_BG_W-1:0] phc_sch_bus_col_bg = phc_sch_bus_col_bank[PHC_BANK_W-1-:PHC_BG_W];
+  wire [PHC_NUM_BANK-1:0] phc_sch_bus_row_hot = BANK_ONE << phc_sch_bus_row_bank;
+  wire [PHC_NUM_BANK-1:0] phc_sch_bus_col_hot = BANK_ONE << phc_sch_bus_col_bank;
+  wire phc_sch_bus_act = phc_sch_phy_row_valid_q && phc_sch_phy_row_type_q == PHC_ROW_ACT;
+  wire phc_sch_bus_pre = phc_sch_phy_row_valid_q && phc_sch_phy_row_type_q == PHC_ROW_PRE;
+  wire phc_sch_bus_prea = phc_sch_phy_row_valid_q && phc_sch_phy_row_type_q == PHC_ROW_PREA;
+  wire phc_sch_bus_refab = phc_sch_phy_row_valid_q && phc_sch_phy_row_type_q == PHC_ROW_REFAB;
+  wire phc_sch_bus_refpb = phc_sch_phy_row_valid_q && phc_sch_phy_row_type_q == PHC_ROW_REFPB;
+  wire phc_sch_bus_sre = phc_sch_phy_row_valid_q && phc_sch_phy_row_type_q == PHC_ROW_SRE;
+  wire phc_sch_bus_rd = phc_sch_phy_col_valid_q &&
+      (phc_sch_phy_col_type_q == PHC_COL_RD || phc_sch_phy_col_type_q == PHC_COL_RDA);
+  wire phc_sch_bus_wr = phc_sch_phy_col_valid_q &&
+      (phc_sch_phy_col_type_q == PHC_COL_WR || phc_sch_phy_col_type_q == PHC_COL_WRA);
+  wire phc_sch_bus_ap = phc_sch_phy_col_valid_q &&
+      (phc_sch_phy_col_type_q == PHC_COL_RDA || phc_sch_phy_col_type_q == PHC_COL_WRA);
+
+  // MRS, PDX and SRX hold off every command
+  wire phc_sch_bus_stop = phc_sch_phy_row_valid_q &&
+      ((phc_sch_phy_row_type_q == PHC_ROW_MRS && phc_sch_mrd_long_q) ||
+       (phc_sch_phy_row_type_q == PHC_ROW_PDX && phc_sch_xp_long_q) ||
+       (phc_sch_phy_row_type_q == PHC_ROW_SRX && phc_sch_xs_long_q));
+
+  // bank groups of the bus commands
+  reg [PHC_NUM_BANK-1:0] phc_sch_bus_row_group;
+  reg [PHC_NUM_BANK-1:0] phc_sch_bus_col_group;
+  integer b;
+  always @(*) begin
+    for (b = 0; b < PHC_NUM_BANK; b = b + 1) begin
+      phc_sch_bus_row_group[b] = b[PHC_BANK_W-1-:PHC_BG_W] == phc_sch_bus_row_bg;
+      phc_sch_bus_col_group[b] = b[PHC_BANK_W-1-:PHC_BG_W] == phc_sch_bus_col_bg;
+    end
+  end
+
+  // bank state that the bus command changes, whatever the table
+  wire [PHC_NUM_BANK-1:0] phc_sch_bus_act_bank =
+      {PHC_NUM_BANK{phc_sch_bus_act}} & phc_sch_bus_row_hot;
+  wire [PHC_NUM_BANK-1:0] phc_sch_bus_ap_bank = {PHC_NUM_BANK{phc_sch_bus_ap}} & phc_sch_bus_col_hot;
+  wire [PHC_NUM_BANK-1:0] phc_sch_bus_pre_bank = {PHC_NUM_BANK{phc_sch_bus_prea}} |
+      ({PHC_NUM_BANK{phc_sch_bus_pre}} & phc_sch_bus_row_hot);
+  wire [PHC_NUM_BANK-1:0] phc_sch_bus_refpb_bank =
+      {PHC_NUM_BANK{phc_sch_bus_refpb}} & phc_sch_bus_row_hot;
+  wire [PHC_NUM_BANK-1:0] phc_sch_bus_closing = phc_sch_bus_pre_bank | phc_sch_bus_ap_bank;
+
+  // pick masks for the command on the bus
+  wire [PHC_NUM_BANK-1:0] phc_sch_act_mask = {PHC_NUM_BANK{phc_sch_bus_stop}} |
+      phc_sch_bus_act_bank | phc_sch_bus_ap_bank |
+      ({PHC_NUM_BANK{phc_sch_bus_act}} & ((phc_sch_bus_row_group & {PHC_NUM_BANK{phc_sch_rrdl_long_q}}) |
+       (~phc_sch_bus_row_group & {PHC_NUM_BANK{phc_sch_rrds_long_q}}))) |
+      {PHC_NUM_BANK{phc_sch_bus_act && phc_btt_faw_next}} |
+      (phc_sch_bus_pre_bank & {PHC_NUM_BANK{phc_sch_rp_long_q}}) |
+      {PHC_NUM_BANK{phc_sch_bus_refab && phc_sch_rfcab_long_q}} |
+      (phc_sch_bus_refpb_bank & {PHC_NUM_BANK{phc_sch_rfcpb_long_q}}) |
+      ({PHC_NUM_BANK{phc_sch_bus_refpb && phc_sch_rrefd_long_q}} & ~phc_sch_bus_row_hot);
+  wire [PHC_NUM_BANK-1:0] phc_sch_pre_mask = {PHC_NUM_BANK{phc_sch_bus_stop}} |
+      phc_sch_bus_act_bank | phc_sch_bus_closing |
+      ({PHC_NUM_BANK{phc_sch_bus_wr || (phc_sch_bus_rd && phc_sch_rtp_long_q)}} &
+       phc_sch_bus_col_hot);
+  wire phc_sch_prea_mask = phc_sch_bus_stop || (phc_sch_bus_act && phc_sch_ras_long_q) ||
+      phc_sch_bus_pre || phc_sch_bus_prea || phc_sch_bus_ap || phc_sch_bus_wr ||
+      (phc_sch_bus_rd && phc_sch_rtp_long_q);
+  wire [PHC_NUM_BANK-1:0] phc_sch_col_mask = {PHC_NUM_BANK{phc_sch_bus_stop}} |
+      phc_sch_bus_act_bank | phc_sch_bus_closing;
+  wire [PHC_NUM_BANK-1:0] phc_sch_rd_mask = phc_sch_col_mask | {PHC_NUM_BANK{phc_sch_bus_wr}} |
+      ({PHC_NUM_BANK{phc_sch_bus_rd}} & ((phc_sch_bus_col_group & {PHC_NUM_BANK{phc_sch_ccdl_long_q}}) |
+       (~phc_sch_bus_col_group & {PHC_NUM_BANK{phc_sch_ccds_long_q}})));
+  wire [PHC_NUM_BANK-1:0] phc_sch_wr_mask = phc_sch_col_mask |
+      {PHC_NUM_BANK{phc_sch_bus_rd && phc_sch_rtw_long_q}} |
+      ({PHC_NUM_BANK{phc_sch_bus_wr}} & ((phc_sch_bus_col_group & {PHC_NUM_BANK{phc_sch_ccdl_long_q}}) |
+       (~phc_sch_bus_col_group & {PHC_NUM_BANK{phc_sch_ccds_long_q}})));
+  wire [PHC_NUM_BANK-1:0] phc_sch_refpb_mask = {PHC_NUM_BANK{phc_sch_bus_stop}} |
+      phc_sch_bus_act_bank | phc_sch_bus_ap_bank |
+      ({PHC_NUM_BANK{phc_sch_bus_act && phc_sch_rrds_long_q}} & ~phc_sch_bus_row_hot) |
+      (phc_sch_bus_pre_bank & {PHC_NUM_BANK{phc_sch_rp_long_q}}) |
+      {PHC_NUM_BANK{phc_sch_bus_refab && phc_sch_rfcab_long_q}} |
+      (phc_sch_bus_refpb_bank & {PHC_NUM_BANK{phc_sch_rfcpb_long_q}}) |
+      ({PHC_NUM_BANK{phc_sch_bus_refpb && phc_sch_rrefd_long_q}} & ~phc_sch_bus_row_hot);
+  wire phc_sch_refab_mask = phc_sch_bus_stop || phc_sch_bus_act || phc_sch_bus_ap ||
+      ((phc_sch_bus_pre || phc_sch_bus_prea) && phc_sch_rp_long_q) ||
+      (phc_sch_bus_refab && phc_sch_rfcab_long_q) || (phc_sch_bus_refpb && phc_sch_rfcpb_long_q);
+
+  // with tRP of one, an ACT may follow the PRE on the bus in the next cycle
+  wire [PHC_NUM_BANK-1:0] phc_sch_act_after_pre = phc_sch_bus_pre_bank &
+      phc_btt_act_after_pre_ok & {PHC_NUM_BANK{!phc_sch_rp_long_q}};
+
   // command gating
   wire phc_sch_col_allowed = !phc_fpu_sch_hold && !phc_fpu_row_valid;
   wire phc_sch_ref_bank_pre = phc_ref_req_valid && phc_ref_req_type == PHC_ROW_PRE;
@@ -274,10 +418,14 @@ module phc_sch (
       (phc_sch_ref_bank_pre ? (BANK_ONE << {phc_ref_req_bg, phc_ref_req_ba}) :
        {PHC_NUM_BANK{1'b0}});
   wire [PHC_NUM_BANK-1:0] phc_sch_col_base = phc_btt_bank_open & ~phc_ref_force & ~phc_sch_ref_mask;
+
+  // the read on the bus is not yet in the issued-read fifo
+  wire phc_sch_irf_room = phc_rrp_irf_ready || (phc_rrp_irf_one_free && !phc_sch_irf_push_q);
   wire [PHC_NUM_BANK-1:0] phc_sch_rd_col_ok =
-      phc_btt_rd_ok & phc_sch_col_base & {PHC_NUM_BANK{phc_rrp_irf_ready}};
-  wire [PHC_NUM_BANK-1:0] phc_sch_wr_col_ok = phc_btt_wr_ok & phc_sch_col_base;
-  wire [PHC_NUM_BANK-1:0] phc_sch_act_ok = phc_btt_act_ok & ~phc_ref_claim;
+      phc_btt_rd_ok & phc_sch_col_base & ~phc_sch_rd_mask & {PHC_NUM_BANK{phc_sch_irf_room}};
+  wire [PHC_NUM_BANK-1:0] phc_sch_wr_col_ok = phc_btt_wr_ok & phc_sch_col_base & ~phc_sch_wr_mask;
+  wire [PHC_NUM_BANK-1:0] phc_sch_act_ok =
+      (phc_btt_act_ok | phc_sch_act_after_pre) & ~phc_sch_act_mask & ~phc_ref_claim;
 
   wire phc_sch_promo_rd = !phc_sch_batch_q && phc_sch_rq_over_q;
   wire phc_sch_promo_wr = phc_sch_batch_q && phc_sch_wq_over_q;
@@ -319,10 +467,12 @@ module phc_sch (
   reg phc_sch_ref_ok;
   always @(*) begin
     case (phc_ref_req_type)
-      PHC_ROW_PRE: phc_sch_ref_ok = phc_btt_pre_ok[phc_sch_ref_bank];
-      PHC_ROW_PREA: phc_sch_ref_ok = phc_btt_prea_ok;
-      PHC_ROW_REFAB: phc_sch_ref_ok = phc_btt_refab_ok;
-      PHC_ROW_REFPB: phc_sch_ref_ok = phc_btt_refpb_ok[phc_sch_ref_bank];
+      PHC_ROW_PRE:
+      phc_sch_ref_ok = phc_btt_pre_ok[phc_sch_ref_bank] && !phc_sch_pre_mask[phc_sch_ref_bank];
+      PHC_ROW_PREA: phc_sch_ref_ok = phc_btt_prea_ok && !phc_sch_prea_mask;
+      PHC_ROW_REFAB: phc_sch_ref_ok = phc_btt_refab_ok && !phc_sch_refab_mask;
+      PHC_ROW_REFPB:
+      phc_sch_ref_ok = phc_btt_refpb_ok[phc_sch_ref_bank] && !phc_sch_refpb_mask[phc_sch_ref_bank];
       default: phc_sch_ref_ok = 1'b0;
     endcase
   end
@@ -335,7 +485,8 @@ module phc_sch (
 
   // row arbitration
   wire phc_sch_row_open = !phc_fpu_row_valid && !phc_fpu_sch_hold;
-  wire phc_sch_ref_ready = phc_ref_req_valid && phc_sch_ref_ok;
+  // the engine learns of its grant from the bus, so its request of the grant cycle is stale
+  wire phc_sch_ref_ready = phc_ref_req_valid && !phc_sch_ref_grant_q && phc_sch_ref_ok;
   wire phc_sch_sel_urgent = phc_sch_row_open && phc_sch_ref_ready && phc_ref_req_urgent;
   wire phc_sch_sel_sched = phc_sch_row_open && !phc_sch_sel_urgent && phc_sch_sched_valid;
   wire phc_sch_sel_ref = phc_sch_row_open && phc_sch_ref_ready && phc_sch_ref_idle &&
@@ -367,55 +518,31 @@ module phc_sch (
     end
   end
 
-  // bank state after this cycle
-  wire phc_sch_row_closes_all = phc_sch_row_win && (phc_sch_row_win_type == PHC_ROW_PREA ||
-      phc_sch_row_win_type == PHC_ROW_REFAB || phc_sch_row_win_type == PHC_ROW_SRE);
-  wire phc_sch_row_closes_bank = phc_sch_row_win && (phc_sch_row_win_type == PHC_ROW_PRE ||
-      phc_sch_row_win_type == PHC_ROW_REFPB);
-  wire [PHC_NUM_BANK-1:0] phc_sch_row_close_now = {PHC_NUM_BANK{phc_sch_row_closes_all}} |
-      (phc_sch_row_closes_bank ? (BANK_ONE << phc_sch_row_win_bank) : {PHC_NUM_BANK{1'b0}});
-  wire phc_sch_act_now = phc_sch_row_win && phc_sch_row_win_type == PHC_ROW_ACT &&
-      phc_sch_row_win_bank == phc_sch_ins_bank;
-  wire phc_sch_open_hit = phc_btt_bank_open[phc_sch_ins_bank] &&
-      phc_btt_bank_row[phc_sch_ins_bank*PHC_ROW_W+:PHC_ROW_W] == phc_sch_ins_row;
+  // flag updates from the bus commands
+  wire phc_sch_upd_act = phc_sch_bus_act;
+  wire [PHC_NUM_BANK-1:0] phc_sch_upd_close = phc_sch_bus_closing | phc_sch_bus_refpb_bank |
+      {PHC_NUM_BANK{phc_sch_bus_refab || phc_sch_bus_sre}};
 
-  // the column pick settles late, so its auto-precharge is compared against the insert bank in each
-  // queue and applied last
-  wire phc_sch_rd_ap_ins = phc_sch_rq_col_valid && phc_sch_rq_col_ap &&
-      phc_sch_rq_col_bank == phc_sch_ins_bank;
-  wire phc_sch_wr_ap_ins = phc_sch_wq_col_ap && phc_sch_wq_col_bank == phc_sch_ins_bank;
-  wire phc_sch_col_ap_ins = phc_sch_wq_col_valid ? phc_sch_wr_ap_ins : phc_sch_rd_ap_ins;
-  wire phc_sch_ins_flag = phc_sch_act_now ? (phc_sch_row_win_addr == phc_sch_ins_row) :
-      (phc_sch_open_hit && !phc_sch_row_close_now[phc_sch_ins_bank] && !phc_sch_col_ap_ins);
+  // an inserted entry takes the bank state after the bus command of this cycle, like the queued
+  // entries, and this cycle's pick reaches its flag through the next cycle's update
+  wire phc_sch_ins_open = phc_btt_bank_open[phc_sch_ins_bank] &&
+      phc_btt_bank_row[phc_sch_ins_bank*PHC_ROW_W+:PHC_ROW_W] == phc_sch_ins_row;
+  wire phc_sch_ins_flag = phc_sch_bus_act_bank[phc_sch_ins_bank] ?
+      (phc_sch_phy_row_addr_q == phc_sch_ins_row) :
+      (phc_sch_ins_open && !phc_sch_upd_close[phc_sch_ins_bank]);
 
   // links to the youngest matching write
   wire phc_sch_wr_issue = phc_sch_wq_col_valid;
   wire phc_sch_ins_link = phc_sch_wq_search_hit &&
       !(phc_sch_wr_issue && phc_sch_wq_col_slot == phc_sch_wq_search_slot);
 
-  // flag updates from the registered commands
-  wire phc_sch_upd_act = phc_sch_phy_row_valid_q && phc_sch_phy_row_type_q == PHC_ROW_ACT;
-  // the bank activated last cycle has its hit flags updated only now, so it gets no pre yet
-  wire [PHC_NUM_BANK-1:0] phc_sch_act_pending =
-      phc_sch_upd_act ? (BANK_ONE << phc_sch_phy_row_bank_q) : {PHC_NUM_BANK{1'b0}};
-  wire [PHC_NUM_BANK-1:0] phc_sch_pre_ok =
-      phc_btt_pre_ok & ~phc_sch_any_hit_q & ~phc_sch_act_pending;
-  // a promoted entry skips only the younger hits, so with tRAS of one it must still not close a
-  // row activated last cycle, whose hits (possibly its own) are not flagged yet
-  wire [PHC_NUM_BANK-1:0] phc_sch_promo_pre_ok = phc_btt_pre_ok & ~phc_sch_act_pending;
+  // a bank is precharged only with no hit queued to it, and a promoted entry skips the younger hits
+  wire [PHC_NUM_BANK-1:0] phc_sch_promo_pre_ok = phc_btt_pre_ok & ~phc_sch_pre_mask;
+  wire [PHC_NUM_BANK-1:0] phc_sch_pre_ok = phc_sch_promo_pre_ok & ~phc_sch_any_hit_q;
   wire phc_sch_promo_rd_pre = phc_sch_promo_pre_ok[phc_sch_rq_head_bank_q] &&
       !phc_sch_wq_older_hit_q[phc_sch_rq_head_bank_q];
   wire phc_sch_promo_wr_pre = phc_sch_promo_pre_ok[phc_sch_wq_head_bank_q] &&
       !phc_sch_rq_older_hit_q[phc_sch_wq_head_bank_q];
-  wire phc_sch_upd_all = phc_sch_phy_row_valid_q && (phc_sch_phy_row_type_q == PHC_ROW_PREA ||
-      phc_sch_phy_row_type_q == PHC_ROW_REFAB || phc_sch_phy_row_type_q == PHC_ROW_SRE);
-  wire phc_sch_upd_bank = phc_sch_phy_row_valid_q && (phc_sch_phy_row_type_q == PHC_ROW_PRE ||
-      phc_sch_phy_row_type_q == PHC_ROW_REFPB);
-  wire phc_sch_upd_ap = phc_sch_phy_col_valid_q && (phc_sch_phy_col_type_q == PHC_COL_RDA ||
-      phc_sch_phy_col_type_q == PHC_COL_WRA);
-  wire [PHC_NUM_BANK-1:0] phc_sch_upd_close = {PHC_NUM_BANK{phc_sch_upd_all}} |
-      (phc_sch_upd_bank ? (BANK_ONE << phc_sch_phy_row_bank_q) : {PHC_NUM_BANK{1'b0}}) |
-      (phc_sch_upd_ap ? (BANK_ONE << phc_sch_phy_col_bank_q) : {PHC_NUM_BANK{1'b0}});
 
   phc_sch_rq u_rq (
       .clk(clk),
@@ -698,15 +825,23 @@ module phc_sch (
       phc_sch_wdata_valid_q <= 1'b0;
       phc_sch_empty_q <= 1'b1;
       phc_sch_bus_active_q <= 1'b0;
+      phc_sch_ref_grant_q <= 1'b0;
+      phc_sch_irf_push_q <= 1'b0;
     end else begin
       phc_sch_seq_valid_q <= phc_sch_seq_valid_d;
       phc_sch_seq_data_q <= phc_sch_seq_valid_q[0];
       phc_sch_seq_beat1_q <= phc_sch_seq_data_q;
       phc_sch_wdata_valid_q <= phc_sch_seq_data_q || phc_sch_seq_beat1_q;
       phc_sch_bus_active_q <= phc_sch_col_win || (phc_sch_row_win && !phc_fpu_row_valid);
+      phc_sch_ref_grant_q <= phc_sch_sel_ref || phc_sch_sel_urgent;
+      phc_sch_irf_push_q <= phc_sch_rq_col_valid;
       phc_sch_empty_q <= phc_sch_rq_count_d == {RQ_CNT_W{1'b0}} &&
           phc_sch_wq_count_d == {WQ_CNT_W{1'b0}} && !phc_sch_seq_busy_d;
     end
+  end
+
+  always @(posedge clk) begin
+    if (phc_sch_rq_col_valid) phc_sch_irf_slot_q <= phc_sch_rq_col_slot;
   end
 
   // beat 1 comes from the buffer's held read data, because a next read in the cycle before would
@@ -737,9 +872,9 @@ module phc_sch (
   assign phc_phy_wstrb = phc_sch_wstrb_q;
   assign phc_sch_wdb_rd_en = phc_sch_seq_valid_q[0];
   assign phc_sch_wdb_rd_slot = phc_sch_seq_slot_q[phc_sch_seq_pop_q*PHC_WSLOT_W+:PHC_WSLOT_W];
-  assign phc_sch_irf_push = phc_sch_rq_col_valid;
-  assign phc_sch_irf_slot = phc_sch_rq_col_slot;
-  assign phc_sch_ref_grant = phc_sch_sel_ref || phc_sch_sel_urgent;
+  assign phc_sch_irf_push = phc_sch_irf_push_q;
+  assign phc_sch_irf_slot = phc_sch_irf_slot_q;
+  assign phc_sch_ref_grant = phc_sch_ref_grant_q;
   assign phc_sch_bank_busy = phc_sch_bank_busy_q;
   assign phc_sch_empty = phc_sch_empty_q;
   assign phc_sch_bus_active = phc_sch_bus_active_q;

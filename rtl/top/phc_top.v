@@ -230,6 +230,7 @@ module phc_top (
   wire phc_rrp_free_pc;
   wire [PHC_RSLOT_W-1:0] phc_rrp_free_slot;
   wire [PHC_NUM_PC-1:0] phc_rrp_irf_ready;
+  wire [PHC_NUM_PC-1:0] phc_rrp_irf_one_free;
   wire [PHC_NUM_PC-1:0] phc_rrp_irf_empty;
   wire [PHC_NUM_PC-1:0] phc_rrp_orphan_pulse;
 
@@ -408,6 +409,7 @@ module phc_top (
       .phc_sch_irf_push    (phc_sch_irf_push),
       .phc_sch_irf_slot    (phc_sch_irf_slot),
       .phc_rrp_irf_ready   (phc_rrp_irf_ready),
+      .phc_rrp_irf_one_free(phc_rrp_irf_one_free),
       .phc_rrp_irf_empty   (phc_rrp_irf_empty),
       .phc_phy_rdata_valid (phc_phy_rdata_valid),
       .phc_phy_rdata       (phc_phy_rdata),
@@ -494,6 +496,7 @@ module phc_top (
           .phc_sch_irf_push        (phc_sch_irf_push[pc]),
           .phc_sch_irf_slot        (phc_sch_irf_slot[pc*PHC_RSLOT_W+:PHC_RSLOT_W]),
           .phc_rrp_irf_ready       (phc_rrp_irf_ready[pc]),
+          .phc_rrp_irf_one_free    (phc_rrp_irf_one_free[pc]),
           .phc_ref_claim           (phc_ref_claim),
           .phc_ref_force           (phc_ref_force),
           .phc_ref_req_valid       (phc_ref_req_valid),
