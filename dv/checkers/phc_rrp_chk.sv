@@ -11,6 +11,7 @@ module phc_rrp_chk (
     input logic [  5:0] phc_rrp_free_slot,
     input logic [  1:0] phc_sch_irf_push,
     input logic [  1:0] phc_rrp_irf_ready,
+    input logic [  1:0] phc_rrp_irf_one_free,
     input logic [  7:0] phc_axi_rid,
     input logic [511:0] phc_axi_rdata,
     input logic [  1:0] phc_axi_rresp,
@@ -84,8 +85,15 @@ module phc_rrp_chk (
   // issued-read fifo
   a_irf_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !(|(phc_sch_irf_push & phc_rrp_irf_full)));
-  a_irf_push_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) !(|(phc_sch_irf_push & ~phc_rrp_irf_ready)));
+  // a push comes from the bus, so the read was picked in the cycle before with room for it beside
+  // the push then in flight
+  for (genvar pc = 0; pc < 2; pc++) begin : g_irf
+    a_irf_push_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        phc_sch_irf_push[pc] |-> $past(
+        phc_rrp_irf_ready[pc] || (phc_rrp_irf_one_free[pc] && !phc_sch_irf_push[pc])
+    ));
+  end
   a_irf_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) !(|(phc_rrp_irf_pop & phc_rrp_irf_empty_now)));
 
@@ -120,6 +128,7 @@ bind phc_rrp phc_rrp_chk u_phc_rrp_chk (
     .phc_rrp_free_slot(phc_rrp_free_slot),
     .phc_sch_irf_push(phc_sch_irf_push),
     .phc_rrp_irf_ready(phc_rrp_irf_ready),
+    .phc_rrp_irf_one_free(phc_rrp_irf_one_free),
     .phc_axi_rid(phc_axi_rid),
     .phc_axi_rdata(phc_axi_rdata),
     .phc_axi_rresp(phc_axi_rresp),

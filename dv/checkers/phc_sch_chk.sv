@@ -22,16 +22,33 @@ module phc_sch_chk (
     phc_btt_refab_ok,
     phc_btt_bank_open,
     phc_btt_bank_row,
-    phc_sch_row_valid,
-    phc_sch_row_type,
-    phc_sch_row_bg,
-    phc_sch_row_ba,
-    phc_sch_col_valid,
-    phc_sch_col_type,
-    phc_sch_col_bg,
-    phc_sch_col_ba,
+    phc_btt_faw_next,
+    phc_btt_act_after_pre_ok,
+    phc_sch_row_win,
+    phc_sch_row_win_type,
+    phc_sch_row_win_bank,
+    phc_sch_col_win,
+    phc_sch_col_win_type,
+    phc_sch_col_win_bank,
     phc_sch_col_row,
+    phc_sch_sel_ref,
+    phc_sch_sel_urgent,
+    phc_phy_row_valid,
+    phc_phy_row_type,
+    phc_phy_row_bg,
+    phc_phy_row_ba,
+    phc_phy_row_addr,
+    phc_phy_col_valid,
+    phc_phy_col_type,
+    phc_phy_col_bg,
+    phc_phy_col_ba,
     phc_sch_ref_grant,
+    phc_sch_bus_active,
+    phc_sch_irf_push,
+    phc_sch_irf_slot,
+    phc_rrp_irf_ready,
+    phc_rrp_irf_one_free,
+    phc_ref_req_valid,
     phc_ref_req_type,
     phc_ref_req_bg,
     phc_ref_req_ba,
@@ -40,6 +57,8 @@ module phc_sch_chk (
     phc_ref_force,
     phc_fpu_sch_hold,
     phc_fpu_row_valid,
+    phc_fpu_row_type,
+    phc_fpu_row_addr,
     phc_sch_rq_col_valid,
     phc_sch_rq_col_slot,
     phc_sch_wq_col_valid,
@@ -102,16 +121,33 @@ module phc_sch_chk (
   input logic phc_btt_refab_ok;
   input logic [PHC_NUM_BANK-1:0] phc_btt_bank_open;
   input logic [PHC_NUM_BANK*PHC_ROW_W-1:0] phc_btt_bank_row;
-  input logic phc_sch_row_valid;
-  input logic [PHC_ROW_TYPE_W-1:0] phc_sch_row_type;
-  input logic [PHC_BG_W-1:0] phc_sch_row_bg;
-  input logic [PHC_BA_W-1:0] phc_sch_row_ba;
-  input logic phc_sch_col_valid;
-  input logic [PHC_COL_TYPE_W-1:0] phc_sch_col_type;
-  input logic [PHC_BG_W-1:0] phc_sch_col_bg;
-  input logic [PHC_BA_W-1:0] phc_sch_col_ba;
+  input logic phc_btt_faw_next;
+  input logic [PHC_NUM_BANK-1:0] phc_btt_act_after_pre_ok;
+  input logic phc_sch_row_win;
+  input logic [PHC_ROW_TYPE_W-1:0] phc_sch_row_win_type;
+  input logic [PHC_BANK_W-1:0] phc_sch_row_win_bank;
+  input logic phc_sch_col_win;
+  input logic [PHC_COL_TYPE_W-1:0] phc_sch_col_win_type;
+  input logic [PHC_BANK_W-1:0] phc_sch_col_win_bank;
   input logic [PHC_ROW_W-1:0] phc_sch_col_row;
+  input logic phc_sch_sel_ref;
+  input logic phc_sch_sel_urgent;
+  input logic phc_phy_row_valid;
+  input logic [PHC_ROW_TYPE_W-1:0] phc_phy_row_type;
+  input logic [PHC_BG_W-1:0] phc_phy_row_bg;
+  input logic [PHC_BA_W-1:0] phc_phy_row_ba;
+  input logic [PHC_ROW_W-1:0] phc_phy_row_addr;
+  input logic phc_phy_col_valid;
+  input logic [PHC_COL_TYPE_W-1:0] phc_phy_col_type;
+  input logic [PHC_BG_W-1:0] phc_phy_col_bg;
+  input logic [PHC_BA_W-1:0] phc_phy_col_ba;
   input logic phc_sch_ref_grant;
+  input logic phc_sch_bus_active;
+  input logic phc_sch_irf_push;
+  input logic [PHC_RSLOT_W-1:0] phc_sch_irf_slot;
+  input logic phc_rrp_irf_ready;
+  input logic phc_rrp_irf_one_free;
+  input logic phc_ref_req_valid;
   input logic [PHC_ROW_TYPE_W-1:0] phc_ref_req_type;
   input logic [PHC_BG_W-1:0] phc_ref_req_bg;
   input logic [PHC_BA_W-1:0] phc_ref_req_ba;
@@ -120,6 +156,8 @@ module phc_sch_chk (
   input logic [PHC_NUM_BANK-1:0] phc_ref_force;
   input logic phc_fpu_sch_hold;
   input logic phc_fpu_row_valid;
+  input logic [PHC_ROW_TYPE_W-1:0] phc_fpu_row_type;
+  input logic [PHC_ROW_W-1:0] phc_fpu_row_addr;
   input logic phc_sch_rq_col_valid;
   input logic [PHC_RSLOT_W-1:0] phc_sch_rq_col_slot;
   input logic phc_sch_wq_col_valid;
@@ -154,45 +192,216 @@ module phc_sch_chk (
   input logic [PHC_RSLOT_W:0] phc_chk_rq_old_count;
   input logic [PHC_WSLOT_W:0] phc_chk_wq_old_count;
 
-  wire [PHC_BANK_W-1:0] phc_chk_row_bank = {phc_sch_row_bg, phc_sch_row_ba};
-  wire [PHC_BANK_W-1:0] phc_chk_col_bank = {phc_sch_col_bg, phc_sch_col_ba};
-  wire phc_chk_col_is_rd = phc_sch_col_type == PHC_COL_RD || phc_sch_col_type == PHC_COL_RDA;
-  wire phc_chk_sch_row = phc_sch_row_valid && !phc_fpu_row_valid;
+  // pick of this cycle, on the bus in the next
+  wire [PHC_BANK_W-1:0] phc_chk_row_bank = phc_sch_row_win_bank;
+  wire [PHC_BANK_W-1:0] phc_chk_col_bank = phc_sch_col_win_bank;
+  wire phc_chk_col_is_rd = phc_sch_col_win_type == PHC_COL_RD || phc_sch_col_win_type == PHC_COL_RDA;
+  wire phc_chk_col_is_ap = phc_sch_col_win_type == PHC_COL_RDA || phc_sch_col_win_type == PHC_COL_WRA;
+  wire phc_chk_sch_row = phc_sch_row_win && !phc_fpu_row_valid;
+  wire phc_chk_pick_act = phc_chk_sch_row && phc_sch_row_win_type == PHC_ROW_ACT;
+  wire phc_chk_pick_pre = phc_chk_sch_row && phc_sch_row_win_type == PHC_ROW_PRE;
+  wire phc_chk_pick_prea = phc_chk_sch_row && phc_sch_row_win_type == PHC_ROW_PREA;
+  wire phc_chk_pick_refab = phc_chk_sch_row && phc_sch_row_win_type == PHC_ROW_REFAB;
+  wire phc_chk_pick_refpb = phc_chk_sch_row && phc_sch_row_win_type == PHC_ROW_REFPB;
+  wire phc_chk_pick_rd = phc_sch_col_win && phc_chk_col_is_rd;
+  wire phc_chk_pick_wr = phc_sch_col_win && !phc_chk_col_is_rd;
 
-  // column legality
+  // command on the bus, which the tracker counts from the next cycle
+  wire [PHC_BANK_W-1:0] phc_chk_bus_row_bank = {phc_phy_row_bg, phc_phy_row_ba};
+  wire [PHC_BANK_W-1:0] phc_chk_bus_col_bank = {phc_phy_col_bg, phc_phy_col_ba};
+  wire phc_chk_bus_act = phc_phy_row_valid && phc_phy_row_type == PHC_ROW_ACT;
+  wire phc_chk_bus_pre = phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PRE;
+  wire phc_chk_bus_prea = phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PREA;
+  wire phc_chk_bus_refab = phc_phy_row_valid && phc_phy_row_type == PHC_ROW_REFAB;
+  wire phc_chk_bus_refpb = phc_phy_row_valid && phc_phy_row_type == PHC_ROW_REFPB;
+  wire phc_chk_bus_rd = phc_phy_col_valid &&
+      (phc_phy_col_type == PHC_COL_RD || phc_phy_col_type == PHC_COL_RDA);
+  wire phc_chk_bus_wr = phc_phy_col_valid &&
+      (phc_phy_col_type == PHC_COL_WR || phc_phy_col_type == PHC_COL_WRA);
+  wire phc_chk_bus_ap = phc_phy_col_valid &&
+      (phc_phy_col_type == PHC_COL_RDA || phc_phy_col_type == PHC_COL_WRA);
+
+  // table values, each rule of the interface specification taken separately
+  function automatic int phc_chk_field(int lsb, int width);
+    return int'((phc_fpu_tbl >> lsb) & ((1 << width) - 1));
+  endfunction
+
+  wire phc_chk_same_col_group = phc_chk_col_bank[PHC_BANK_W-1-:PHC_BG_W] == phc_phy_col_bg;
+  wire phc_chk_same_row_group = phc_chk_row_bank[PHC_BANK_W-1-:PHC_BG_W] == phc_phy_row_bg;
+
+  // column legality, bank state after the bus command included
   a_col_open_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_sch_col_valid |-> phc_btt_bank_open[phc_chk_col_bank] &&
-      phc_btt_bank_row[phc_chk_col_bank*PHC_ROW_W+:PHC_ROW_W] == phc_sch_col_row);
+    phc_sch_col_win |-> phc_btt_bank_open[phc_chk_col_bank] &&
+      phc_btt_bank_row[phc_chk_col_bank*PHC_ROW_W+:PHC_ROW_W] == phc_sch_col_row &&
+      !((phc_chk_bus_act || phc_chk_bus_pre) && phc_chk_bus_row_bank == phc_chk_col_bank) &&
+      !phc_chk_bus_prea && !(phc_chk_bus_ap && phc_chk_bus_col_bank == phc_chk_col_bank));
   a_rd_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_sch_col_valid && phc_chk_col_is_rd |-> phc_btt_rd_ok[phc_chk_col_bank]);
+    phc_chk_pick_rd |-> phc_btt_rd_ok[phc_chk_col_bank]);
   a_wr_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_sch_col_valid && !phc_chk_col_is_rd |-> phc_btt_wr_ok[phc_chk_col_bank]);
+    phc_chk_pick_wr |-> phc_btt_wr_ok[phc_chk_col_bank]);
   a_col_forced :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_sch_col_valid |-> !phc_ref_force[phc_chk_col_bank]);
+    phc_sch_col_win |-> !phc_ref_force[phc_chk_col_bank]);
 
-  // row legality
+  // column masks for the column command on the bus
+  a_col_ccd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_sch_col_win && (phc_chk_pick_rd ? phc_chk_bus_rd : phc_chk_bus_wr) |->
+      (phc_chk_same_col_group ? phc_chk_field(PHC_T_CCDL_LSB, PHC_T_CCDL_W) :
+       phc_chk_field(PHC_T_CCDS_LSB, PHC_T_CCDS_W)) <= 1);
+  a_rd_after_wr :
+  assert property (@(posedge clk) disable iff (!rst_n) phc_chk_pick_rd |-> !phc_chk_bus_wr);
+  a_wr_after_rd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_pick_wr && phc_chk_bus_rd |-> phc_chk_field(PHC_T_RTW_LSB, PHC_T_RTW_W) <= 1);
+
+  // row legality, with the ACT that follows a PRE on the bus at tRP of one
+  wire phc_chk_pre_on_bus = phc_chk_bus_prea ||
+      (phc_chk_bus_pre && phc_chk_bus_row_bank == phc_chk_row_bank);
   a_act_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_chk_sch_row && phc_sch_row_type == PHC_ROW_ACT |-> phc_btt_act_ok[phc_chk_row_bank]);
+    phc_chk_pick_act |-> phc_btt_act_ok[phc_chk_row_bank] ||
+      (phc_chk_pre_on_bus && phc_chk_field(PHC_T_RP_LSB, PHC_T_RP_W) == 1 &&
+       phc_btt_act_after_pre_ok[phc_chk_row_bank]));
   a_act_claimed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_chk_sch_row && phc_sch_row_type == PHC_ROW_ACT |-> !phc_ref_claim[phc_chk_row_bank]);
+    phc_chk_pick_act |-> !phc_ref_claim[phc_chk_row_bank]);
   a_pre_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_chk_sch_row && phc_sch_row_type == PHC_ROW_PRE |-> phc_btt_pre_ok[phc_chk_row_bank]);
+    phc_chk_pick_pre |-> phc_btt_pre_ok[phc_chk_row_bank]);
   a_prea_ok :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    phc_chk_sch_row && phc_sch_row_type == PHC_ROW_PREA |-> phc_btt_prea_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) phc_chk_pick_prea |-> phc_btt_prea_ok);
   a_refab_ok :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    phc_chk_sch_row && phc_sch_row_type == PHC_ROW_REFAB |-> phc_btt_refab_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) phc_chk_pick_refab |-> phc_btt_refab_ok);
   a_refpb_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_chk_sch_row && phc_sch_row_type == PHC_ROW_REFPB |-> phc_btt_refpb_ok[phc_chk_row_bank]);
+    phc_chk_pick_refpb |-> phc_btt_refpb_ok[phc_chk_row_bank]);
+
+  // row masks for the row command on the bus
+  a_act_after_act :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_pick_act && phc_chk_bus_act |-> phc_chk_bus_row_bank != phc_chk_row_bank &&
+      !phc_btt_faw_next && (phc_chk_same_row_group ? phc_chk_field(PHC_T_RRDL_LSB, PHC_T_RRDL_W) :
+      phc_chk_field(PHC_T_RRDS_LSB, PHC_T_RRDS_W)) <= 1);
+  a_act_after_pre :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_pick_act && phc_chk_pre_on_bus |-> phc_chk_field(PHC_T_RP_LSB, PHC_T_RP_W) <= 1);
+  a_act_after_ref :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_pick_act |->
+      !(phc_chk_bus_refab && phc_chk_field(PHC_T_RFCAB_LSB, PHC_T_RFCAB_W) > 1) &&
+      !(phc_chk_bus_refpb && phc_chk_bus_row_bank == phc_chk_row_bank &&
+        phc_chk_field(PHC_T_RFCPB_LSB, PHC_T_RFCPB_W) > 1) &&
+      !(phc_chk_bus_refpb && phc_chk_bus_row_bank != phc_chk_row_bank &&
+        phc_chk_field(PHC_T_RREFD_LSB, PHC_T_RREFD_W) > 1));
+  a_refpb_after_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_pick_refpb |->
+      !(phc_chk_bus_act && (phc_chk_bus_row_bank == phc_chk_row_bank ||
+                            phc_chk_field(PHC_T_RRDS_LSB, PHC_T_RRDS_W) > 1)) &&
+      !(phc_chk_pre_on_bus && phc_chk_field(PHC_T_RP_LSB, PHC_T_RP_W) > 1) &&
+      !(phc_chk_bus_refab && phc_chk_field(PHC_T_RFCAB_LSB, PHC_T_RFCAB_W) > 1) &&
+      !(phc_chk_bus_refpb && (phc_chk_bus_row_bank == phc_chk_row_bank ?
+        phc_chk_field(PHC_T_RFCPB_LSB, PHC_T_RFCPB_W) : phc_chk_field(PHC_T_RREFD_LSB, PHC_T_RREFD_W)) > 1));
+  a_refab_after_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_pick_refab |-> !phc_chk_bus_act && !phc_chk_bus_ap &&
+      !((phc_chk_bus_pre || phc_chk_bus_prea) && phc_chk_field(PHC_T_RP_LSB, PHC_T_RP_W) > 1) &&
+      !(phc_chk_bus_refab && phc_chk_field(PHC_T_RFCAB_LSB, PHC_T_RFCAB_W) > 1) &&
+      !(phc_chk_bus_refpb && phc_chk_field(PHC_T_RFCPB_LSB, PHC_T_RFCPB_W) > 1));
+
+  // bank state masks, whatever the table
+  a_bank_after_act :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_bus_act |-> !phc_chk_pick_refab &&
+      !((phc_chk_pick_act || phc_chk_pick_pre || phc_chk_pick_refpb) &&
+        phc_chk_row_bank == phc_chk_bus_row_bank) &&
+      !(phc_sch_col_win && phc_chk_col_bank == phc_chk_bus_row_bank));
+  a_bank_after_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_bus_prea || phc_chk_bus_pre || phc_chk_bus_ap |-> !phc_chk_pick_prea &&
+      !(phc_chk_pick_pre && (phc_chk_bus_prea ||
+        (phc_chk_bus_pre && phc_chk_row_bank == phc_chk_bus_row_bank) ||
+        (phc_chk_bus_ap && phc_chk_row_bank == phc_chk_bus_col_bank))));
+  a_bank_after_ap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_bus_ap |-> !phc_chk_pick_refab &&
+      !((phc_chk_pick_act || phc_chk_pick_refpb) && phc_chk_row_bank == phc_chk_bus_col_bank));
+  a_pre_after_col :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (phc_chk_pick_pre && phc_phy_col_valid && phc_chk_bus_col_bank == phc_chk_row_bank) ||
+      (phc_chk_pick_prea && phc_phy_col_valid) |->
+      phc_chk_bus_rd && !phc_chk_bus_ap && phc_chk_field(PHC_T_RTP_LSB, PHC_T_RTP_W) <= 1);
+  a_prea_after_act :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_pick_prea && phc_chk_bus_act |-> phc_chk_field(PHC_T_RAS_LSB, PHC_T_RAS_W) <= 1);
+
+  // MRS, PDX and SRX against every pick
+  wire phc_chk_any_pick = phc_sch_col_win || phc_chk_sch_row;
+  a_after_power :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_any_pick && phc_phy_row_valid |->
+      !(phc_phy_row_type == PHC_ROW_MRS && phc_chk_field(PHC_T_MRD_LSB, PHC_T_MRD_W) > 1) &&
+      !(phc_phy_row_type == PHC_ROW_PDX && phc_chk_field(PHC_T_XP_LSB, PHC_T_XP_W) > 1) &&
+      !(phc_phy_row_type == PHC_ROW_SRX && phc_chk_field(PHC_T_XS_LSB, PHC_T_XS_W) > 1) &&
+      phc_phy_row_type != PHC_ROW_PDE && phc_phy_row_type != PHC_ROW_SRE);
+
+  // auto-precharge only for the last queued hit of its row, so the hit summary is never stale at
+  // the first column command after an ACT
+  logic phc_chk_hits_more;
+  always_comb begin
+    int count;
+    count = 0;
+    for (int i = 0; i < PHC_RQ_DEPTH; i++)
+    if (phc_chk_rq_valid_vec[i] && phc_chk_rq_flag_vec[i] &&
+        phc_chk_rq_bank_vec[i*PHC_BANK_W+:PHC_BANK_W] == phc_chk_col_bank)
+      count++;
+    for (int i = 0; i < PHC_WQ_DEPTH; i++)
+    if (phc_chk_wq_valid_vec[i] && phc_chk_wq_flag_vec[i] &&
+        phc_chk_wq_bank_vec[i*PHC_BANK_W+:PHC_BANK_W] == phc_chk_col_bank)
+      count++;
+    phc_chk_hits_more = count > 1;
+  end
+  a_ap_last_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_sch_col_win && phc_chk_col_is_ap |-> !phc_chk_hits_more);
+
+  // registered outputs against the bus
+  a_grant_on_bus :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_sch_ref_grant |-> phc_phy_row_valid && phc_ref_req_valid &&
+      phc_phy_row_type == phc_ref_req_type && (phc_phy_row_type == PHC_ROW_PREA ||
+      phc_phy_row_type == PHC_ROW_REFAB || phc_chk_bus_row_bank == {phc_ref_req_bg, phc_ref_req_ba}));
+  a_grant_from_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_sch_sel_ref || phc_sch_sel_urgent |=> phc_sch_ref_grant);
+  a_no_grant_twice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_sch_ref_grant |-> !phc_sch_sel_ref && !phc_sch_sel_urgent);
+  logic phc_chk_fpu_go_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phc_chk_fpu_go_q <= 1'b0;
+    else phc_chk_fpu_go_q <= phc_fpu_row_valid;
+  end
+  a_bus_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_sch_bus_active == (phc_phy_col_valid || (phc_phy_row_valid && !phc_chk_fpu_go_q)));
+  a_irf_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_sch_irf_push == phc_chk_bus_rd);
+  a_irf_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_sch_rq_col_valid |=> phc_sch_irf_slot == $past(phc_sch_rq_col_slot));
+  a_irf_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_pick_rd |-> phc_rrp_irf_ready || (phc_rrp_irf_one_free && !phc_sch_irf_push));
+  a_fpu_go :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_fpu_row_valid |=> phc_phy_row_valid && phc_phy_row_type == $past(phc_fpu_row_type) &&
+      phc_phy_row_addr == $past(phc_fpu_row_addr) && phc_chk_bus_row_bank == '0 && !phc_phy_col_valid);
 
   // opportunistic refresh only to a bank with no queued unit, any bank for REFab
   logic [PHC_NUM_BANK-1:0] phc_chk_queued;
@@ -207,7 +416,7 @@ module phc_sch_chk (
   end
   a_ref_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_sch_ref_grant && !phc_ref_req_urgent |->
+    (phc_sch_sel_ref || phc_sch_sel_urgent) && !phc_ref_req_urgent |->
       ((phc_ref_req_type == PHC_ROW_REFAB) ? (phc_chk_queued == '0) :
       !phc_chk_queued[{phc_ref_req_bg, phc_ref_req_ba}]));
 
@@ -269,35 +478,15 @@ module phc_sch_chk (
   // precharge never meets a column command to its bank
   a_pre_vs_col :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_sch_row_valid && phc_sch_row_type == PHC_ROW_PRE && phc_sch_col_valid |->
-      phc_chk_row_bank != phc_chk_col_bank);
+    phc_chk_pick_pre && phc_sch_col_win |-> phc_chk_row_bank != phc_chk_col_bank);
   a_prea_vs_col :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    phc_sch_row_valid && phc_sch_row_type == PHC_ROW_PREA |-> !phc_sch_col_valid);
-
-  // a row the scheduler opened is not closed by it in the next cycle, before its hits are flagged
-  logic phc_chk_act_q;
-  logic [PHC_BANK_W-1:0] phc_chk_act_bank_q;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phc_chk_act_q <= 1'b0;
-      phc_chk_act_bank_q <= '0;
-    end else begin
-      phc_chk_act_q <= phc_chk_sch_row && phc_sch_row_type == PHC_ROW_ACT;
-      phc_chk_act_bank_q <= phc_chk_row_bank;
-    end
-  end
-
-  a_pre_after_act :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    phc_chk_sch_row && phc_sch_row_type == PHC_ROW_PRE && !phc_sch_ref_grant && phc_chk_act_q |->
-      phc_chk_row_bank != phc_chk_act_bank_q);
+  assert property (@(posedge clk) disable iff (!rst_n) phc_chk_pick_prea |-> !phc_sch_col_win);
 
   // hold gating
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_fpu_sch_hold |-> !phc_sch_col_valid && !phc_sch_ref_grant &&
-      (!phc_sch_row_valid || phc_fpu_row_valid));
+    phc_fpu_sch_hold |-> !phc_sch_col_win && !phc_sch_sel_ref && !phc_sch_sel_urgent &&
+      (!phc_sch_row_win || phc_fpu_row_valid));
 
   // queue occupancy
   a_one_insert :
@@ -414,10 +603,6 @@ module phc_sch_chk (
 
   // wait of the oldest read and the oldest write past the age cap, against the bound of the
   // interface specification (Wait bound)
-  function automatic int phc_chk_field(int lsb, int width);
-    return int'((phc_fpu_tbl >> lsb) & ((1 << width) - 1));
-  endfunction
-
   function automatic int phc_chk_max(int a, int b);
     return (a > b) ? a : b;
   endfunction
@@ -472,8 +657,7 @@ module phc_sch_chk (
   // Every cycle counts, those with the issued-read FIFO full included. Each REF issued during the
   // wait adds one claim, and two more cover a refresh running at its start and a claim still
   // running at its end.
-  wire phc_chk_ref_now = phc_sch_ref_grant &&
-      (phc_sch_row_type == PHC_ROW_REFAB || phc_sch_row_type == PHC_ROW_REFPB);
+  wire phc_chk_ref_now = phc_sch_ref_grant && (phc_chk_bus_refab || phc_chk_bus_refpb);
   int phc_chk_rd_over_cycles_q;
   int phc_chk_rd_claims_q;
   logic phc_chk_rd_linked_q;

@@ -30,7 +30,7 @@
   } claim_episode_t;
 
   // Flags of the pick read at the falling edge belong to the commands of the cycle after the next
-  // edge, so they wait one cycle in claim_pick.
+  // edge, so they wait one cycle in claim_pick. The grant comes with the command on the bus.
   claim_pick_t claim_pick[2];
   claim_pick_t claim_prior[2];
   claim_episode_t claim_ep[2][CLAIM_UNITS];
@@ -154,9 +154,16 @@
         claim_prior[pc].valid = 1'b0;
         for (int u = 0; u < CLAIM_UNITS; u++) claim_ep[pc][u].active = 1'b0;
       end else begin
-        if (claim_pick[pc].valid) claim_step(pc);
+        claim_pick_t current = claim_read(pc);
+        // the grant is registered with its command on the bus, so it is read in that cycle
+        if (claim_pick[pc].valid) begin
+          claim_pick[pc].grant = current.grant;
+          claim_pick[pc].grant_type = current.grant_type;
+          claim_pick[pc].grant_bank = current.grant_bank;
+          claim_step(pc);
+        end
         claim_prior[pc] = claim_pick[pc];
-        claim_pick[pc] = claim_read(pc);
+        claim_pick[pc] = current;
       end
     end
   endtask

@@ -242,10 +242,8 @@ module phc_top (
   wire [PHC_NUM_PC-1:0] phc_sch_empty;
   wire [PHC_NUM_PC-1:0] phc_sch_bus_active;
   wire [PHC_NUM_PC-1:0] phc_btt_pde_ok;
-  wire [PHC_NUM_PC-1:0] phc_btt_pdx_ok;
   wire [PHC_NUM_PC-1:0] phc_btt_sre_ok;
   wire [PHC_NUM_PC-1:0] phc_btt_srx_ok;
-  wire [PHC_NUM_PC-1:0] phc_btt_mrs_ok;
   wire [PHC_NUM_PC-1:0] phc_btt_prea_ok;
   wire [PHC_NUM_PC*PHC_DEBT_W-1:0] phc_ref_debt;
   wire [PHC_NUM_PC-1:0] phc_ref_claimed;
@@ -310,10 +308,8 @@ module phc_top (
       .phc_fpu_row_type     (phc_fpu_row_type),
       .phc_fpu_row_addr     (phc_fpu_row_addr),
       .phc_btt_pde_ok       (phc_btt_pde_ok),
-      .phc_btt_pdx_ok       (phc_btt_pdx_ok),
       .phc_btt_sre_ok       (phc_btt_sre_ok),
       .phc_btt_srx_ok       (phc_btt_srx_ok),
-      .phc_btt_mrs_ok       (phc_btt_mrs_ok),
       .phc_btt_prea_ok      (phc_btt_prea_ok),
       .phc_fe_quiet         (phc_fe_quiet),
       .phc_fe_busy          (phc_fe_busy),
@@ -434,6 +430,11 @@ module phc_top (
       wire [PHC_NUM_BANK-1:0] phc_btt_bank_open;
       wire [PHC_NUM_BANK*PHC_ROW_W-1:0] phc_btt_bank_row;
       wire [PHC_NUM_BANK-1:0] phc_btt_bank_refreshing;
+      // MRS and PDX follow only the power unit's own commands, which it spaces itself
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire phc_btt_mrs_ok;
+      wire phc_btt_pdx_ok;
+      /* verilator lint_on UNUSEDSIGNAL */
       wire phc_btt_faw_next;
       wire [PHC_NUM_BANK-1:0] phc_btt_act_after_pre_ok;
       wire phc_sch_ref_grant;
@@ -534,9 +535,9 @@ module phc_top (
           .phc_btt_refpb_ok        (phc_btt_refpb_ok),
           .phc_btt_prea_ok         (phc_btt_prea_ok[pc]),
           .phc_btt_refab_ok        (phc_btt_refab_ok),
-          .phc_btt_mrs_ok          (phc_btt_mrs_ok[pc]),
+          .phc_btt_mrs_ok          (phc_btt_mrs_ok),
           .phc_btt_pde_ok          (phc_btt_pde_ok[pc]),
-          .phc_btt_pdx_ok          (phc_btt_pdx_ok[pc]),
+          .phc_btt_pdx_ok          (phc_btt_pdx_ok),
           .phc_btt_sre_ok          (phc_btt_sre_ok[pc]),
           .phc_btt_srx_ok          (phc_btt_srx_ok[pc]),
           .phc_btt_faw_next        (phc_btt_faw_next),
