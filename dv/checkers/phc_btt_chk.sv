@@ -9,6 +9,7 @@ module phc_btt_chk (
     input logic [ 1:0] phc_phy_col_type,
     input logic [ 1:0] phc_phy_col_bg,
     input logic [ 1:0] phc_phy_col_ba,
+    input logic        phc_btt_one_rp_q,
     input logic [15:0] phc_btt_act_ok,
     input logic [15:0] phc_btt_pre_ok,
     input logic [15:0] phc_btt_rd_ok,
@@ -20,72 +21,131 @@ module phc_btt_chk (
     input logic        phc_btt_pde_ok,
     input logic        phc_btt_pdx_ok,
     input logic        phc_btt_sre_ok,
-    input logic        phc_btt_srx_ok
+    input logic        phc_btt_srx_ok,
+    input logic        phc_btt_faw_next,
+    input logic [15:0] phc_btt_act_after_pre_ok
 );
 
   `include "phc_defs.vh"
 
-  logic [3:0] row_bank;
-  logic [3:0] col_bank;
-  logic       row_is_pre;
-  logic       col_is_rd;
-  logic       col_is_wr;
+  logic [ 3:0] row_bank;
+  logic [ 3:0] col_bank;
+  logic        row_is_act;
+  logic        row_is_pre;
+  logic        row_is_prea;
+  logic        col_is_rd;
+  logic        col_is_wr;
+  logic        act_after_pre;
 
-  assign row_bank   = {phc_phy_row_bg, phc_phy_row_ba};
-  assign col_bank   = {phc_phy_col_bg, phc_phy_col_ba};
-  assign col_is_rd  = (phc_phy_col_type == PHC_COL_RD) || (phc_phy_col_type == PHC_COL_RDA);
-  assign col_is_wr  = (phc_phy_col_type == PHC_COL_WR) || (phc_phy_col_type == PHC_COL_WRA);
-  assign row_is_pre = phc_phy_row_valid && (phc_phy_row_type == PHC_ROW_PRE);
+  logic        prev_act;
+  logic        prev_pre;
+  logic        prev_prea;
+  logic [ 3:0] prev_bank;
+  logic        prev_one_rp;
+  logic [15:0] prev_act_ok;
+  logic [15:0] prev_act_after_pre_ok;
+  logic [15:0] prev_pre_ok;
+  logic [15:0] prev_rd_ok;
+  logic [15:0] prev_wr_ok;
+  logic [15:0] prev_refpb_ok;
+  logic        prev_prea_ok;
+  logic        prev_refab_ok;
+  logic        prev_mrs_ok;
+  logic        prev_pde_ok;
+  logic        prev_pdx_ok;
+  logic        prev_sre_ok;
+  logic        prev_srx_ok;
+  logic        prev_faw_next;
 
-  // row commands
+  assign row_bank    = {phc_phy_row_bg, phc_phy_row_ba};
+  assign col_bank    = {phc_phy_col_bg, phc_phy_col_ba};
+  assign col_is_rd   = (phc_phy_col_type == PHC_COL_RD) || (phc_phy_col_type == PHC_COL_RDA);
+  assign col_is_wr   = (phc_phy_col_type == PHC_COL_WR) || (phc_phy_col_type == PHC_COL_WRA);
+  assign row_is_act  = phc_phy_row_valid && (phc_phy_row_type == PHC_ROW_ACT);
+  assign row_is_pre  = phc_phy_row_valid && (phc_phy_row_type == PHC_ROW_PRE);
+  assign row_is_prea = phc_phy_row_valid && (phc_phy_row_type == PHC_ROW_PREA);
+
+  // bus and readiness of the cycle before
+  always_ff @(posedge clk) begin
+    prev_act <= row_is_act;
+    prev_pre <= row_is_pre;
+    prev_prea <= row_is_prea;
+    prev_bank <= row_bank;
+    prev_one_rp <= phc_btt_one_rp_q;
+    prev_act_ok <= phc_btt_act_ok;
+    prev_act_after_pre_ok <= phc_btt_act_after_pre_ok;
+    prev_pre_ok <= phc_btt_pre_ok;
+    prev_rd_ok <= phc_btt_rd_ok;
+    prev_wr_ok <= phc_btt_wr_ok;
+    prev_refpb_ok <= phc_btt_refpb_ok;
+    prev_prea_ok <= phc_btt_prea_ok;
+    prev_refab_ok <= phc_btt_refab_ok;
+    prev_mrs_ok <= phc_btt_mrs_ok;
+    prev_pde_ok <= phc_btt_pde_ok;
+    prev_pdx_ok <= phc_btt_pdx_ok;
+    prev_sre_ok <= phc_btt_sre_ok;
+    prev_srx_ok <= phc_btt_srx_ok;
+    prev_faw_next <= phc_btt_faw_next;
+  end
+
+  // the readiness of the cycle before allows every command on the bus, except an ACT right after a
+  // PRE or PREA of its bank with tRP of 1, which that readiness could not count
+  assign act_after_pre = prev_one_rp && (prev_prea || (prev_pre && prev_bank == row_bank)) &&
+      prev_act_after_pre_ok[row_bank];
+
   a_act :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_ACT) |-> phc_btt_act_ok[row_bank]);
+      row_is_act |-> prev_act_ok[row_bank] || act_after_pre);
   a_pre :
-  assert property (@(posedge clk) disable iff (!rst_n) row_is_pre |-> phc_btt_pre_ok[row_bank]);
+  assert property (@(posedge clk) disable iff (!rst_n) row_is_pre |-> prev_pre_ok[row_bank]);
   a_refpb :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_REFPB) |-> phc_btt_refpb_ok[row_bank]);
+      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_REFPB) |-> prev_refpb_ok[row_bank]);
   a_prea :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PREA) |-> phc_btt_prea_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) row_is_prea |-> prev_prea_ok);
   a_refab :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_REFAB) |-> phc_btt_refab_ok);
+      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_REFAB) |-> prev_refab_ok);
   a_mrs :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_MRS) |-> phc_btt_mrs_ok);
+      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_MRS) |-> prev_mrs_ok);
   a_pde :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PDE) |-> phc_btt_pde_ok);
+      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PDE) |-> prev_pde_ok);
   a_pdx :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PDX) |-> phc_btt_pdx_ok);
+      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PDX) |-> prev_pdx_ok);
   a_sre :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_SRE) |-> phc_btt_sre_ok);
+      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_SRE) |-> prev_sre_ok);
   a_srx :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_SRX) |-> phc_btt_srx_ok);
+      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_SRX) |-> prev_srx_ok);
   a_row_type :
   assert property (@(posedge clk) disable iff (!rst_n)
       phc_phy_row_valid |-> (phc_phy_row_type <= PHC_ROW_SRX));
-
-  // column commands
   a_rd :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (phc_phy_col_valid && col_is_rd) |-> phc_btt_rd_ok[col_bank]);
+      (phc_phy_col_valid && col_is_rd) |-> prev_rd_ok[col_bank]);
   a_wr :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (phc_phy_col_valid && col_is_wr) |-> phc_btt_wr_ok[col_bank]);
+      (phc_phy_col_valid && col_is_wr) |-> prev_wr_ok[col_bank]);
+
+  // two ACTs in a row only outside the tFAW window of the third ACT before them
+  a_faw_next :
+  assert property (@(posedge clk) disable iff (!rst_n) (row_is_act && prev_act) |-> !prev_faw_next);
+
+  // the ACT after a precharge needs a subset of the ACT rules
+  a_act_subset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (phc_btt_act_ok & ~phc_btt_act_after_pre_ok) == 16'd0);
 
   // precharge never meets a column command to its bank
   a_pre_col :
   assert property (@(posedge clk) disable iff (!rst_n)
       (row_is_pre && phc_phy_col_valid) |-> (row_bank != col_bank));
   a_prea_col :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PREA) |-> !phc_phy_col_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) row_is_prea |-> !phc_phy_col_valid);
 
 endmodule
 
@@ -100,6 +160,7 @@ bind phc_btt phc_btt_chk u_phc_btt_chk (
     .phc_phy_col_type(phc_phy_col_type),
     .phc_phy_col_bg(phc_phy_col_bg),
     .phc_phy_col_ba(phc_phy_col_ba),
+    .phc_btt_one_rp_q(phc_btt_one_rp_q),
     .phc_btt_act_ok(phc_btt_act_ok),
     .phc_btt_pre_ok(phc_btt_pre_ok),
     .phc_btt_rd_ok(phc_btt_rd_ok),
@@ -111,5 +172,7 @@ bind phc_btt phc_btt_chk u_phc_btt_chk (
     .phc_btt_pde_ok(phc_btt_pde_ok),
     .phc_btt_pdx_ok(phc_btt_pdx_ok),
     .phc_btt_sre_ok(phc_btt_sre_ok),
-    .phc_btt_srx_ok(phc_btt_srx_ok)
+    .phc_btt_srx_ok(phc_btt_srx_ok),
+    .phc_btt_faw_next(phc_btt_faw_next),
+    .phc_btt_act_after_pre_ok(phc_btt_act_after_pre_ok)
 );

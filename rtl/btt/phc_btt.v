@@ -130,7 +130,7 @@ module phc_btt (
     end
   end
 
-  // pick decode
+  // bus decode
   wire phc_btt_row_act = phc_phy_row_valid & (phc_phy_row_type == PHC_ROW_ACT);
   wire phc_btt_row_pre = phc_phy_row_valid & (phc_phy_row_type == PHC_ROW_PRE);
   wire phc_btt_row_prea = phc_phy_row_valid & (phc_phy_row_type == PHC_ROW_PREA);
@@ -172,30 +172,85 @@ module phc_btt (
     end
   end
 
-  // single-cycle flags of the table fields
-  wire phc_btt_one_rcdrd = ~|phc_btt_t_rcdrd[PHC_T_RCDRD_W-1:1];
-  wire phc_btt_one_rcdwr = ~|phc_btt_t_rcdwr[PHC_T_RCDWR_W-1:1];
-  wire phc_btt_one_rp = ~|phc_btt_t_rp[PHC_T_RP_W-1:1];
-  wire phc_btt_one_ras = ~|phc_btt_t_ras[PHC_T_RAS_W-1:1];
-  wire phc_btt_one_rc = ~|phc_btt_t_rc[PHC_T_RC_W-1:1];
-  wire phc_btt_one_rtp = ~|phc_btt_t_rtp[PHC_T_RTP_W-1:1];
-  wire phc_btt_one_rfcpb = ~|phc_btt_t_rfcpb[PHC_T_RFCPB_W-1:1];
-  wire phc_btt_one_rfcab = ~|phc_btt_t_rfcab[PHC_T_RFCAB_W-1:1];
-  wire phc_btt_one_rrds = ~|phc_btt_t_rrds[PHC_T_RRDS_W-1:1];
-  wire phc_btt_one_rrdl = ~|phc_btt_t_rrdl[PHC_T_RRDL_W-1:1];
-  wire phc_btt_one_faw = ~|phc_btt_t_faw[PHC_T_FAW_W-1:1];
-  wire phc_btt_one_ccds = ~|phc_btt_t_ccds[PHC_T_CCDS_W-1:1];
-  wire phc_btt_one_ccdl = ~|phc_btt_t_ccdl[PHC_T_CCDL_W-1:1];
-  wire phc_btt_one_rtw = ~|phc_btt_t_rtw[PHC_T_RTW_W-1:1];
-  wire phc_btt_one_rrefd = ~|phc_btt_t_rrefd[PHC_T_RREFD_W-1:1];
-  wire phc_btt_one_mrd = ~|phc_btt_t_mrd[PHC_T_MRD_W-1:1];
-  wire phc_btt_one_xp = ~|phc_btt_t_xp[PHC_T_XP_W-1:1];
-  wire phc_btt_one_xs = ~|phc_btt_t_xs[PHC_T_XS_W-1:1];
-  wire phc_btt_one_ckesr = ~|phc_btt_t_ckesr[PHC_T_CKESR_W-1:1];
-  wire phc_btt_one_pd = ~|phc_btt_t_pd[PHC_T_PD_W-1:1];
+  // short-value flags of the table fields
+  // a value of 2 or less is ready in the cycle after its load, and tRP and tRTP of 1 also time the
+  // auto-precharge decided a cycle ahead
+  reg phc_btt_short_rcdrd_q;
+  reg phc_btt_short_rcdwr_q;
+  reg phc_btt_short_rp_q;
+  reg phc_btt_short_ras_q;
+  reg phc_btt_short_rc_q;
+  reg phc_btt_short_rtp_q;
+  reg phc_btt_short_rfcpb_q;
+  reg phc_btt_short_rfcab_q;
+  reg phc_btt_short_rrds_q;
+  reg phc_btt_short_rrdl_q;
+  reg phc_btt_short_faw_q;
+  reg phc_btt_short_ccds_q;
+  reg phc_btt_short_ccdl_q;
+  reg phc_btt_short_rtw_q;
+  reg phc_btt_short_rrefd_q;
+  reg phc_btt_short_mrd_q;
+  reg phc_btt_short_xp_q;
+  reg phc_btt_short_xs_q;
+  reg phc_btt_short_ckesr_q;
+  reg phc_btt_short_pd_q;
+  reg phc_btt_one_rp_q;
+  reg phc_btt_one_rtp_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_btt_short_rcdrd_q <= 1'b0;
+      phc_btt_short_rcdwr_q <= 1'b0;
+      phc_btt_short_rp_q <= 1'b0;
+      phc_btt_short_ras_q <= 1'b0;
+      phc_btt_short_rc_q <= 1'b0;
+      phc_btt_short_rtp_q <= 1'b0;
+      phc_btt_short_rfcpb_q <= 1'b0;
+      phc_btt_short_rfcab_q <= 1'b0;
+      phc_btt_short_rrds_q <= 1'b0;
+      phc_btt_short_rrdl_q <= 1'b0;
+      phc_btt_short_faw_q <= 1'b0;
+      phc_btt_short_ccds_q <= 1'b0;
+      phc_btt_short_ccdl_q <= 1'b0;
+      phc_btt_short_rtw_q <= 1'b0;
+      phc_btt_short_rrefd_q <= 1'b0;
+      phc_btt_short_mrd_q <= 1'b0;
+      phc_btt_short_xp_q <= 1'b0;
+      phc_btt_short_xs_q <= 1'b0;
+      phc_btt_short_ckesr_q <= 1'b0;
+      phc_btt_short_pd_q <= 1'b0;
+      phc_btt_one_rp_q <= 1'b0;
+      phc_btt_one_rtp_q <= 1'b0;
+    end else begin
+      phc_btt_short_rcdrd_q <= ~|phc_btt_t_rcdrd[PHC_T_RCDRD_W-1:2] & ~&phc_btt_t_rcdrd[1:0];
+      phc_btt_short_rcdwr_q <= ~|phc_btt_t_rcdwr[PHC_T_RCDWR_W-1:2] & ~&phc_btt_t_rcdwr[1:0];
+      phc_btt_short_rp_q <= ~|phc_btt_t_rp[PHC_T_RP_W-1:2] & ~&phc_btt_t_rp[1:0];
+      phc_btt_short_ras_q <= ~|phc_btt_t_ras[PHC_T_RAS_W-1:2] & ~&phc_btt_t_ras[1:0];
+      phc_btt_short_rc_q <= ~|phc_btt_t_rc[PHC_T_RC_W-1:2] & ~&phc_btt_t_rc[1:0];
+      phc_btt_short_rtp_q <= ~|phc_btt_t_rtp[PHC_T_RTP_W-1:2] & ~&phc_btt_t_rtp[1:0];
+      phc_btt_short_rfcpb_q <= ~|phc_btt_t_rfcpb[PHC_T_RFCPB_W-1:2] & ~&phc_btt_t_rfcpb[1:0];
+      phc_btt_short_rfcab_q <= ~|phc_btt_t_rfcab[PHC_T_RFCAB_W-1:2] & ~&phc_btt_t_rfcab[1:0];
+      phc_btt_short_rrds_q <= ~|phc_btt_t_rrds[PHC_T_RRDS_W-1:2] & ~&phc_btt_t_rrds[1:0];
+      phc_btt_short_rrdl_q <= ~|phc_btt_t_rrdl[PHC_T_RRDL_W-1:2] & ~&phc_btt_t_rrdl[1:0];
+      phc_btt_short_faw_q <= ~|phc_btt_t_faw[PHC_T_FAW_W-1:2] & ~&phc_btt_t_faw[1:0];
+      phc_btt_short_ccds_q <= ~|phc_btt_t_ccds[PHC_T_CCDS_W-1:2] & ~&phc_btt_t_ccds[1:0];
+      phc_btt_short_ccdl_q <= ~|phc_btt_t_ccdl[PHC_T_CCDL_W-1:2] & ~&phc_btt_t_ccdl[1:0];
+      phc_btt_short_rtw_q <= ~|phc_btt_t_rtw[PHC_T_RTW_W-1:2] & ~&phc_btt_t_rtw[1:0];
+      phc_btt_short_rrefd_q <= ~|phc_btt_t_rrefd[PHC_T_RREFD_W-1:2] & ~&phc_btt_t_rrefd[1:0];
+      phc_btt_short_mrd_q <= ~|phc_btt_t_mrd[PHC_T_MRD_W-1:2] & ~&phc_btt_t_mrd[1:0];
+      phc_btt_short_xp_q <= ~|phc_btt_t_xp[PHC_T_XP_W-1:2] & ~&phc_btt_t_xp[1:0];
+      phc_btt_short_xs_q <= ~|phc_btt_t_xs[PHC_T_XS_W-1:2] & ~&phc_btt_t_xs[1:0];
+      phc_btt_short_ckesr_q <= ~|phc_btt_t_ckesr[PHC_T_CKESR_W-1:2] & ~&phc_btt_t_ckesr[1:0];
+      phc_btt_short_pd_q <= ~|phc_btt_t_pd[PHC_T_PD_W-1:2] & ~&phc_btt_t_pd[1:0];
+      phc_btt_one_rp_q <= ~|phc_btt_t_rp[PHC_T_RP_W-1:1];
+      phc_btt_one_rtp_q <= ~|phc_btt_t_rtp[PHC_T_RTP_W-1:1];
+    end
+  end
 
   // banks
   wire [PHC_NUM_BANK-1:0] phc_btt_bank_act_ready_d;
+  wire [PHC_NUM_BANK-1:0] phc_btt_bank_act_timing_d;
   wire [PHC_NUM_BANK-1:0] phc_btt_bank_pre_ready_d;
   wire [PHC_NUM_BANK-1:0] phc_btt_bank_rd_ready_d;
   wire [PHC_NUM_BANK-1:0] phc_btt_bank_wr_ready_d;
@@ -226,14 +281,17 @@ module phc_btt (
           .phc_btt_bank_t_rtp(phc_btt_t_rtp),
           .phc_btt_bank_t_wrrec(phc_btt_wrrec_q),
           .phc_btt_bank_t_rfcpb(phc_btt_t_rfcpb),
-          .phc_btt_bank_one_rcdrd(phc_btt_one_rcdrd),
-          .phc_btt_bank_one_rcdwr(phc_btt_one_rcdwr),
-          .phc_btt_bank_one_rp(phc_btt_one_rp),
-          .phc_btt_bank_one_ras(phc_btt_one_ras),
-          .phc_btt_bank_one_rc(phc_btt_one_rc),
-          .phc_btt_bank_one_rtp(phc_btt_one_rtp),
-          .phc_btt_bank_one_rfcpb(phc_btt_one_rfcpb),
+          .phc_btt_bank_short_rcdrd(phc_btt_short_rcdrd_q),
+          .phc_btt_bank_short_rcdwr(phc_btt_short_rcdwr_q),
+          .phc_btt_bank_short_rp(phc_btt_short_rp_q),
+          .phc_btt_bank_short_ras(phc_btt_short_ras_q),
+          .phc_btt_bank_short_rc(phc_btt_short_rc_q),
+          .phc_btt_bank_short_rtp(phc_btt_short_rtp_q),
+          .phc_btt_bank_short_rfcpb(phc_btt_short_rfcpb_q),
+          .phc_btt_bank_one_rp(phc_btt_one_rp_q),
+          .phc_btt_bank_one_rtp(phc_btt_one_rtp_q),
           .phc_btt_bank_act_ready_d(phc_btt_bank_act_ready_d[b]),
+          .phc_btt_bank_act_timing_d(phc_btt_bank_act_timing_d[b]),
           .phc_btt_bank_pre_ready_d(phc_btt_bank_pre_ready_d[b]),
           .phc_btt_bank_rd_ready_d(phc_btt_bank_rd_ready_d[b]),
           .phc_btt_bank_wr_ready_d(phc_btt_bank_wr_ready_d[b]),
@@ -270,10 +328,10 @@ module phc_btt (
           .phc_btt_group_t_ccds(phc_btt_t_ccds),
           .phc_btt_group_t_wtrl(phc_btt_wtrl_q),
           .phc_btt_group_t_wtrs(phc_btt_wtrs_q),
-          .phc_btt_group_one_rrdl(phc_btt_one_rrdl),
-          .phc_btt_group_one_rrds(phc_btt_one_rrds),
-          .phc_btt_group_one_ccdl(phc_btt_one_ccdl),
-          .phc_btt_group_one_ccds(phc_btt_one_ccds),
+          .phc_btt_group_short_rrdl(phc_btt_short_rrdl_q),
+          .phc_btt_group_short_rrds(phc_btt_short_rrds_q),
+          .phc_btt_group_short_ccdl(phc_btt_short_ccdl_q),
+          .phc_btt_group_short_ccds(phc_btt_short_ccds_q),
           .phc_btt_group_act_ready_d(phc_btt_group_act_ready_d[g*BANKS_PER_GROUP+:BANKS_PER_GROUP]),
           .phc_btt_group_rd_ready_d(phc_btt_group_rd_ready_d[g]),
           .phc_btt_group_wr_ready_d(phc_btt_group_wr_ready_d[g])
@@ -297,8 +355,8 @@ module phc_btt (
   wire [PHC_T_XS_W-1:0] phc_btt_any_value = phc_btt_row_mrs ?
       {{(PHC_T_XS_W - PHC_T_MRD_W) {1'b0}}, phc_btt_t_mrd} : phc_btt_row_pdx ?
       {{(PHC_T_XS_W - PHC_T_XP_W) {1'b0}}, phc_btt_t_xp} : phc_btt_t_xs;
-  wire phc_btt_any_one = phc_btt_row_mrs ? phc_btt_one_mrd : phc_btt_row_pdx ?
-      phc_btt_one_xp : phc_btt_one_xs;
+  wire phc_btt_any_short = phc_btt_row_mrs ? phc_btt_short_mrd_q : phc_btt_row_pdx ?
+      phc_btt_short_xp_q : phc_btt_short_xs_q;
 
   phc_btt_timer #(
       .WIDTH(PHC_T_XS_W)
@@ -307,7 +365,7 @@ module phc_btt (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_row_mrs | phc_btt_row_pdx | phc_btt_row_srx),
       .phc_btt_timer_value(phc_btt_any_value),
-      .phc_btt_timer_value_one(phc_btt_any_one),
+      .phc_btt_timer_value_short(phc_btt_any_short),
       .phc_btt_timer_ready_d(phc_btt_any_ready_d)
   );
 
@@ -318,7 +376,7 @@ module phc_btt (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_row_pde | phc_btt_row_sre),
       .phc_btt_timer_value(phc_btt_row_pde ? phc_btt_t_pd : phc_btt_t_ckesr),
-      .phc_btt_timer_value_one(phc_btt_row_pde ? phc_btt_one_pd : phc_btt_one_ckesr),
+      .phc_btt_timer_value_short(phc_btt_row_pde ? phc_btt_short_pd_q : phc_btt_short_ckesr_q),
       .phc_btt_timer_ready_d(phc_btt_exit_ready_d)
   );
 
@@ -329,7 +387,7 @@ module phc_btt (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_col_rd),
       .phc_btt_timer_value(phc_btt_rdpd_q),
-      .phc_btt_timer_value_one(1'b0),
+      .phc_btt_timer_value_short(1'b0),
       .phc_btt_timer_ready_d(phc_btt_rdpd_ready_d)
   );
 
@@ -340,7 +398,7 @@ module phc_btt (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_col_wr),
       .phc_btt_timer_value(phc_btt_wrrec_q),
-      .phc_btt_timer_value_one(1'b0),
+      .phc_btt_timer_value_short(1'b0),
       .phc_btt_timer_ready_d(phc_btt_wrpd_ready_d)
   );
 
@@ -351,7 +409,7 @@ module phc_btt (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_row_refab),
       .phc_btt_timer_value(phc_btt_t_rfcab),
-      .phc_btt_timer_value_one(phc_btt_one_rfcab),
+      .phc_btt_timer_value_short(phc_btt_short_rfcab_q),
       .phc_btt_timer_ready_d(phc_btt_rfcab_ready_d)
   );
 
@@ -362,7 +420,7 @@ module phc_btt (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_col_rd),
       .phc_btt_timer_value(phc_btt_t_rtw),
-      .phc_btt_timer_value_one(phc_btt_one_rtw),
+      .phc_btt_timer_value_short(phc_btt_short_rtw_q),
       .phc_btt_timer_ready_d(phc_btt_rtw_ready_d)
   );
 
@@ -378,7 +436,7 @@ module phc_btt (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_row_refpb),
       .phc_btt_timer_value(phc_btt_t_rrefd),
-      .phc_btt_timer_value_one(phc_btt_one_rrefd),
+      .phc_btt_timer_value_short(phc_btt_short_rrefd_q),
       .phc_btt_timer_ready_d(phc_btt_rrefd_ready_d)
   );
 
@@ -410,14 +468,15 @@ module phc_btt (
       .phc_btt_chain_load(phc_btt_row_act),
       .phc_btt_chain_shift(phc_btt_row_act & (phc_btt_row_bank != phc_btt_last_act_q)),
       .phc_btt_chain_value(phc_btt_t_rrds),
-      .phc_btt_chain_value_one(phc_btt_one_rrds),
+      .phc_btt_chain_value_short(phc_btt_short_rrds_q),
       .phc_btt_chain_ready_d(phc_btt_act_chain_ready_d)
   );
 
   assign phc_btt_act_last_ready_d  = phc_btt_act_chain_ready_d[0];
   assign phc_btt_act_other_ready_d = phc_btt_act_chain_ready_d[1];
 
-  // only the oldest of the last four ACTs gates the next one
+  // the oldest of the last four ACTs gates the next ACT, and the third most recent gates an ACT that
+  // follows one on the bus, which only the scheduler can mask
   /* verilator lint_off UNUSEDSIGNAL */
   wire [FAW_DEPTH-1:0] phc_btt_faw_ready_d;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -431,11 +490,11 @@ module phc_btt (
       .phc_btt_chain_load(phc_btt_row_act),
       .phc_btt_chain_shift({(FAW_DEPTH - 1) {phc_btt_row_act}}),
       .phc_btt_chain_value(phc_btt_t_faw),
-      .phc_btt_chain_value_one(phc_btt_one_faw),
+      .phc_btt_chain_value_short(phc_btt_short_faw_q),
       .phc_btt_chain_ready_d(phc_btt_faw_ready_d)
   );
 
-  // readiness for the next cycle
+  // readiness for the cycle after next
   wire phc_btt_normal_d = (phc_btt_power_d == PWR_NORMAL);
   wire phc_btt_gate_d = phc_btt_normal_d & phc_btt_any_ready_d;
   wire phc_btt_refab_ready_d = phc_btt_gate_d & (&phc_btt_bank_idle_ready_d) &
@@ -443,6 +502,7 @@ module phc_btt (
   wire phc_btt_data_ready_d = phc_btt_rdpd_ready_d & phc_btt_wrpd_ready_d;
 
   reg [PHC_NUM_BANK-1:0] phc_btt_act_ok_d;
+  reg [PHC_NUM_BANK-1:0] phc_btt_act_after_pre_ok_d;
   reg [PHC_NUM_BANK-1:0] phc_btt_pre_ok_d;
   reg [PHC_NUM_BANK-1:0] phc_btt_rd_ok_d;
   reg [PHC_NUM_BANK-1:0] phc_btt_wr_ok_d;
@@ -457,9 +517,10 @@ module phc_btt (
       phc_btt_rrefd_ok = phc_btt_rrefd_ready_d | (phc_btt_last_refpb_d == i[PHC_BANK_W-1:0]);
       phc_btt_other_ready = (phc_btt_last_act_d == i[PHC_BANK_W-1:0]) ? phc_btt_act_other_ready_d :
           phc_btt_act_last_ready_d;
-      phc_btt_act_ok_d[i] = phc_btt_gate_d & phc_btt_bank_act_ready_d[i] &
+      phc_btt_act_after_pre_ok_d[i] = phc_btt_gate_d & phc_btt_bank_act_timing_d[i] &
           phc_btt_group_act_ready_d[i] & phc_btt_faw_ready_d[3] & phc_btt_rfcab_ready_d &
           phc_btt_rrefd_ok;
+      phc_btt_act_ok_d[i] = phc_btt_act_after_pre_ok_d[i] & phc_btt_bank_act_ready_d[i];
       phc_btt_pre_ok_d[i] = phc_btt_gate_d & phc_btt_bank_pre_ready_d[i];
       phc_btt_rd_ok_d[i] = phc_btt_gate_d & phc_btt_bank_rd_ready_d[i] &
           phc_btt_group_rd_ready_d[i/BANKS_PER_GROUP];
@@ -473,6 +534,7 @@ module phc_btt (
 
   // ready registers
   reg [PHC_NUM_BANK-1:0] phc_btt_act_ok_q;
+  reg [PHC_NUM_BANK-1:0] phc_btt_act_after_pre_ok_q;
   reg [PHC_NUM_BANK-1:0] phc_btt_pre_ok_q;
   reg [PHC_NUM_BANK-1:0] phc_btt_rd_ok_q;
   reg [PHC_NUM_BANK-1:0] phc_btt_wr_ok_q;
@@ -485,10 +547,12 @@ module phc_btt (
   reg phc_btt_pde_ok_q;
   reg phc_btt_pdx_ok_q;
   reg phc_btt_srx_ok_q;
+  reg phc_btt_faw_next_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phc_btt_act_ok_q <= {PHC_NUM_BANK{1'b1}};
+      phc_btt_act_after_pre_ok_q <= {PHC_NUM_BANK{1'b1}};
       phc_btt_pre_ok_q <= {PHC_NUM_BANK{1'b0}};
       phc_btt_rd_ok_q <= {PHC_NUM_BANK{1'b0}};
       phc_btt_wr_ok_q <= {PHC_NUM_BANK{1'b0}};
@@ -501,8 +565,10 @@ module phc_btt (
       phc_btt_pde_ok_q <= 1'b1;
       phc_btt_pdx_ok_q <= 1'b0;
       phc_btt_srx_ok_q <= 1'b0;
+      phc_btt_faw_next_q <= 1'b0;
     end else begin
       phc_btt_act_ok_q <= phc_btt_act_ok_d;
+      phc_btt_act_after_pre_ok_q <= phc_btt_act_after_pre_ok_d;
       phc_btt_pre_ok_q <= phc_btt_pre_ok_d;
       phc_btt_rd_ok_q <= phc_btt_rd_ok_d;
       phc_btt_wr_ok_q <= phc_btt_wr_ok_d;
@@ -515,6 +581,7 @@ module phc_btt (
       phc_btt_pde_ok_q <= phc_btt_gate_d & phc_btt_data_ready_d;
       phc_btt_pdx_ok_q <= (phc_btt_power_d == PWR_DOWN) & phc_btt_exit_ready_d;
       phc_btt_srx_ok_q <= (phc_btt_power_d == PWR_SELF) & phc_btt_exit_ready_d;
+      phc_btt_faw_next_q <= ~phc_btt_faw_ready_d[2];
     end
   end
 
@@ -530,8 +597,8 @@ module phc_btt (
   assign phc_btt_pdx_ok = phc_btt_pdx_ok_q;
   assign phc_btt_sre_ok = phc_btt_sre_ok_q;
   assign phc_btt_srx_ok = phc_btt_srx_ok_q;
-  assign phc_btt_faw_next = 1'b1;
-  assign phc_btt_act_after_pre_ok = {PHC_NUM_BANK{1'b0}};
+  assign phc_btt_faw_next = phc_btt_faw_next_q;
+  assign phc_btt_act_after_pre_ok = phc_btt_act_after_pre_ok_q;
   assign phc_btt_bank_open = phc_btt_bank_open_q;
   assign phc_btt_bank_refreshing = phc_btt_refreshing_q;
 

@@ -17,14 +17,17 @@ module phc_btt_bank (
     phc_btt_bank_t_rtp,
     phc_btt_bank_t_wrrec,
     phc_btt_bank_t_rfcpb,
-    phc_btt_bank_one_rcdrd,
-    phc_btt_bank_one_rcdwr,
+    phc_btt_bank_short_rcdrd,
+    phc_btt_bank_short_rcdwr,
+    phc_btt_bank_short_rp,
+    phc_btt_bank_short_ras,
+    phc_btt_bank_short_rc,
+    phc_btt_bank_short_rtp,
+    phc_btt_bank_short_rfcpb,
     phc_btt_bank_one_rp,
-    phc_btt_bank_one_ras,
-    phc_btt_bank_one_rc,
     phc_btt_bank_one_rtp,
-    phc_btt_bank_one_rfcpb,
     phc_btt_bank_act_ready_d,
+    phc_btt_bank_act_timing_d,
     phc_btt_bank_pre_ready_d,
     phc_btt_bank_rd_ready_d,
     phc_btt_bank_wr_ready_d,
@@ -59,14 +62,17 @@ module phc_btt_bank (
   input wire [PHC_T_RTP_W-1:0] phc_btt_bank_t_rtp;
   input wire [PHC_T_SUM_W-1:0] phc_btt_bank_t_wrrec;
   input wire [PHC_T_RFCPB_W-1:0] phc_btt_bank_t_rfcpb;
-  input wire phc_btt_bank_one_rcdrd;
-  input wire phc_btt_bank_one_rcdwr;
+  input wire phc_btt_bank_short_rcdrd;
+  input wire phc_btt_bank_short_rcdwr;
+  input wire phc_btt_bank_short_rp;
+  input wire phc_btt_bank_short_ras;
+  input wire phc_btt_bank_short_rc;
+  input wire phc_btt_bank_short_rtp;
+  input wire phc_btt_bank_short_rfcpb;
   input wire phc_btt_bank_one_rp;
-  input wire phc_btt_bank_one_ras;
-  input wire phc_btt_bank_one_rc;
   input wire phc_btt_bank_one_rtp;
-  input wire phc_btt_bank_one_rfcpb;
   output wire phc_btt_bank_act_ready_d;
+  output wire phc_btt_bank_act_timing_d;
   output wire phc_btt_bank_pre_ready_d;
   output wire phc_btt_bank_rd_ready_d;
   output wire phc_btt_bank_wr_ready_d;
@@ -78,12 +84,11 @@ module phc_btt_bank (
 
   reg  phc_btt_bank_active_q;
   reg  phc_btt_bank_pending_q;
-  reg  phc_btt_bank_pending_wr_q;
+  reg  phc_btt_bank_fire_q;
   wire phc_btt_bank_active_d;
   wire phc_btt_bank_pending_d;
-  wire phc_btt_bank_pending_wr_d;
+  wire phc_btt_bank_fire_d;
   wire phc_btt_bank_column;
-  wire phc_btt_bank_fire;
   wire phc_btt_bank_close;
 
   wire phc_btt_bank_rcdrd_ready_d;
@@ -98,31 +103,32 @@ module phc_btt_bank (
   reg  phc_btt_bank_rtp_ready_q;
   reg  phc_btt_bank_wrrec_ready_q;
 
-  // auto-precharge fires in the first cycle an explicit PRE would be legal
-  assign phc_btt_bank_column = phc_btt_bank_rd | phc_btt_bank_wr;
-  assign phc_btt_bank_fire = phc_btt_bank_pending_q & phc_btt_bank_ras_ready_q &
-      phc_btt_bank_rtp_ready_q & phc_btt_bank_wrrec_ready_q;
-  assign phc_btt_bank_close = phc_btt_bank_pre | phc_btt_bank_prea | phc_btt_bank_fire;
-
   // bank state
+  assign phc_btt_bank_column = phc_btt_bank_rd | phc_btt_bank_wr;
+  assign phc_btt_bank_close = phc_btt_bank_pre | phc_btt_bank_prea | phc_btt_bank_fire_q;
   assign phc_btt_bank_active_d = phc_btt_bank_act | (phc_btt_bank_active_q & ~phc_btt_bank_close);
   assign phc_btt_bank_pending_d = (phc_btt_bank_column & phc_btt_bank_auto) |
-      (phc_btt_bank_pending_q & ~phc_btt_bank_fire & ~phc_btt_bank_prea);
-  assign phc_btt_bank_pending_wr_d = (phc_btt_bank_column & phc_btt_bank_auto) ?
-      phc_btt_bank_wr : phc_btt_bank_pending_wr_q;
+      (phc_btt_bank_pending_q & ~phc_btt_bank_close);
+
+  // the auto-precharge fires in the first cycle an explicit PRE would be legal, decided a cycle ahead
+  // for the look-ahead readiness, where only the RDA or WRA itself can be on the bus (a WRA never
+  // fires in the next cycle, because write recovery is at least 5 cycles)
+  assign phc_btt_bank_fire_d = phc_btt_bank_pending_d & phc_btt_bank_ras_ready_q &
+      (phc_btt_bank_rd ? phc_btt_bank_one_rtp : phc_btt_bank_rtp_ready_q) &
+      ~phc_btt_bank_wr & phc_btt_bank_wrrec_ready_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phc_btt_bank_active_q <= 1'b0;
       phc_btt_bank_pending_q <= 1'b0;
-      phc_btt_bank_pending_wr_q <= 1'b0;
+      phc_btt_bank_fire_q <= 1'b0;
       phc_btt_bank_ras_ready_q <= 1'b1;
       phc_btt_bank_rtp_ready_q <= 1'b1;
       phc_btt_bank_wrrec_ready_q <= 1'b1;
     end else begin
       phc_btt_bank_active_q <= phc_btt_bank_active_d;
       phc_btt_bank_pending_q <= phc_btt_bank_pending_d;
-      phc_btt_bank_pending_wr_q <= phc_btt_bank_pending_wr_d;
+      phc_btt_bank_fire_q <= phc_btt_bank_fire_d;
       phc_btt_bank_ras_ready_q <= phc_btt_bank_ras_ready_d;
       phc_btt_bank_rtp_ready_q <= phc_btt_bank_rtp_ready_d;
       phc_btt_bank_wrrec_ready_q <= phc_btt_bank_wrrec_ready_d;
@@ -145,7 +151,7 @@ module phc_btt_bank (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_bank_act),
       .phc_btt_timer_value(phc_btt_bank_t_rcdrd),
-      .phc_btt_timer_value_one(phc_btt_bank_one_rcdrd),
+      .phc_btt_timer_value_short(phc_btt_bank_short_rcdrd),
       .phc_btt_timer_ready_d(phc_btt_bank_rcdrd_ready_d)
   );
 
@@ -156,7 +162,7 @@ module phc_btt_bank (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_bank_act),
       .phc_btt_timer_value(phc_btt_bank_t_rcdwr),
-      .phc_btt_timer_value_one(phc_btt_bank_one_rcdwr),
+      .phc_btt_timer_value_short(phc_btt_bank_short_rcdwr),
       .phc_btt_timer_ready_d(phc_btt_bank_rcdwr_ready_d)
   );
 
@@ -167,7 +173,7 @@ module phc_btt_bank (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_bank_close),
       .phc_btt_timer_value(phc_btt_bank_t_rp),
-      .phc_btt_timer_value_one(phc_btt_bank_one_rp),
+      .phc_btt_timer_value_short(phc_btt_bank_short_rp),
       .phc_btt_timer_ready_d(phc_btt_bank_rp_ready_d)
   );
 
@@ -178,7 +184,7 @@ module phc_btt_bank (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_bank_act),
       .phc_btt_timer_value(phc_btt_bank_t_ras),
-      .phc_btt_timer_value_one(phc_btt_bank_one_ras),
+      .phc_btt_timer_value_short(phc_btt_bank_short_ras),
       .phc_btt_timer_ready_d(phc_btt_bank_ras_ready_d)
   );
 
@@ -189,7 +195,7 @@ module phc_btt_bank (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_bank_act),
       .phc_btt_timer_value(phc_btt_bank_t_rc),
-      .phc_btt_timer_value_one(phc_btt_bank_one_rc),
+      .phc_btt_timer_value_short(phc_btt_bank_short_rc),
       .phc_btt_timer_ready_d(phc_btt_bank_rc_ready_d)
   );
 
@@ -200,11 +206,11 @@ module phc_btt_bank (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_bank_rd),
       .phc_btt_timer_value(phc_btt_bank_t_rtp),
-      .phc_btt_timer_value_one(phc_btt_bank_one_rtp),
+      .phc_btt_timer_value_short(phc_btt_bank_short_rtp),
       .phc_btt_timer_ready_d(phc_btt_bank_rtp_ready_d)
   );
 
-  // write recovery is at least 3 cycles, so its one-cycle flag is constant
+  // write recovery is at least 5 cycles
   phc_btt_timer #(
       .WIDTH(PHC_T_SUM_W)
   ) u_wrrec (
@@ -212,7 +218,7 @@ module phc_btt_bank (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_bank_wr),
       .phc_btt_timer_value(phc_btt_bank_t_wrrec),
-      .phc_btt_timer_value_one(1'b0),
+      .phc_btt_timer_value_short(1'b0),
       .phc_btt_timer_ready_d(phc_btt_bank_wrrec_ready_d)
   );
 
@@ -223,28 +229,30 @@ module phc_btt_bank (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_bank_refpb),
       .phc_btt_timer_value(phc_btt_bank_t_rfcpb),
-      .phc_btt_timer_value_one(phc_btt_bank_one_rfcpb),
+      .phc_btt_timer_value_short(phc_btt_bank_short_rfcpb),
       .phc_btt_timer_ready_d(phc_btt_bank_rfcpb_ready_d)
   );
 
-  // readiness for the next cycle
+  // readiness for the cycle after next
   wire phc_btt_bank_closed_d;
   wire phc_btt_bank_usable_d;
+  wire phc_btt_bank_pre_timing_d;
 
   assign phc_btt_bank_closed_d = ~phc_btt_bank_active_d;
   assign phc_btt_bank_usable_d = phc_btt_bank_active_d & ~phc_btt_bank_pending_d;
+  assign phc_btt_bank_pre_timing_d = phc_btt_bank_ras_ready_d & phc_btt_bank_rtp_ready_d &
+      phc_btt_bank_wrrec_ready_d;
 
-  assign phc_btt_bank_idle_ready_d = phc_btt_bank_closed_d & phc_btt_bank_rp_ready_d &
-      phc_btt_bank_rfcpb_ready_d;
+  assign phc_btt_bank_idle_ready_d = ((phc_btt_bank_closed_d & phc_btt_bank_rp_ready_d) |
+      (phc_btt_bank_fire_d & phc_btt_bank_one_rp)) & phc_btt_bank_rfcpb_ready_d;
+  assign phc_btt_bank_act_timing_d = phc_btt_bank_rc_ready_d & phc_btt_bank_rfcpb_ready_d;
   assign phc_btt_bank_act_ready_d = phc_btt_bank_idle_ready_d & phc_btt_bank_rc_ready_d;
-  assign phc_btt_bank_pre_ready_d = phc_btt_bank_usable_d & phc_btt_bank_ras_ready_d &
-      phc_btt_bank_rtp_ready_d & phc_btt_bank_wrrec_ready_d;
+  assign phc_btt_bank_pre_ready_d = phc_btt_bank_usable_d & phc_btt_bank_pre_timing_d;
   assign phc_btt_bank_rd_ready_d = phc_btt_bank_usable_d & phc_btt_bank_rcdrd_ready_d;
   assign phc_btt_bank_wr_ready_d = phc_btt_bank_usable_d & phc_btt_bank_rcdwr_ready_d;
 
   // PREA may meet a pending auto-precharge only in the cycle it fires
-  assign phc_btt_bank_prea_ready_d = phc_btt_bank_closed_d | (phc_btt_bank_ras_ready_d &
-      phc_btt_bank_rtp_ready_d & phc_btt_bank_wrrec_ready_d);
+  assign phc_btt_bank_prea_ready_d = phc_btt_bank_closed_d | phc_btt_bank_pre_timing_d;
 
   assign phc_btt_bank_rfcpb_busy_d = ~phc_btt_bank_rfcpb_ready_d;
   assign phc_btt_bank_open_d = phc_btt_bank_usable_d;

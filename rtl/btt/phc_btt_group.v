@@ -14,10 +14,10 @@ module phc_btt_group (
     phc_btt_group_t_ccds,
     phc_btt_group_t_wtrl,
     phc_btt_group_t_wtrs,
-    phc_btt_group_one_rrdl,
-    phc_btt_group_one_rrds,
-    phc_btt_group_one_ccdl,
-    phc_btt_group_one_ccds,
+    phc_btt_group_short_rrdl,
+    phc_btt_group_short_rrds,
+    phc_btt_group_short_ccdl,
+    phc_btt_group_short_ccds,
     phc_btt_group_act_ready_d,
     phc_btt_group_rd_ready_d,
     phc_btt_group_wr_ready_d
@@ -46,10 +46,10 @@ module phc_btt_group (
   input wire [PHC_T_CCDS_W-1:0] phc_btt_group_t_ccds;
   input wire [PHC_T_SUM_W-1:0] phc_btt_group_t_wtrl;
   input wire [PHC_T_SUM_W-1:0] phc_btt_group_t_wtrs;
-  input wire phc_btt_group_one_rrdl;
-  input wire phc_btt_group_one_rrds;
-  input wire phc_btt_group_one_ccdl;
-  input wire phc_btt_group_one_ccds;
+  input wire phc_btt_group_short_rrdl;
+  input wire phc_btt_group_short_rrds;
+  input wire phc_btt_group_short_ccdl;
+  input wire phc_btt_group_short_ccds;
   output wire [BANKS-1:0] phc_btt_group_act_ready_d;
   output wire phc_btt_group_rd_ready_d;
   output wire phc_btt_group_wr_ready_d;
@@ -86,7 +86,7 @@ module phc_btt_group (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_group_act_here),
       .phc_btt_timer_value(phc_btt_group_t_rrdl),
-      .phc_btt_timer_value_one(phc_btt_group_one_rrdl),
+      .phc_btt_timer_value_short(phc_btt_group_short_rrdl),
       .phc_btt_timer_ready_d(phc_btt_group_rrdl_ready_d)
   );
 
@@ -97,7 +97,7 @@ module phc_btt_group (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_group_act_other),
       .phc_btt_timer_value(phc_btt_group_t_rrds),
-      .phc_btt_timer_value_one(phc_btt_group_one_rrds),
+      .phc_btt_timer_value_short(phc_btt_group_short_rrds),
       .phc_btt_timer_ready_d(phc_btt_group_rrds_ready_d)
   );
 
@@ -119,7 +119,7 @@ module phc_btt_group (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_group_rd_here),
       .phc_btt_timer_value(phc_btt_group_t_ccdl),
-      .phc_btt_timer_value_one(phc_btt_group_one_ccdl),
+      .phc_btt_timer_value_short(phc_btt_group_short_ccdl),
       .phc_btt_timer_ready_d(phc_btt_group_rd_ccdl_ready_d)
   );
 
@@ -130,7 +130,7 @@ module phc_btt_group (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_group_rd_other),
       .phc_btt_timer_value(phc_btt_group_t_ccds),
-      .phc_btt_timer_value_one(phc_btt_group_one_ccds),
+      .phc_btt_timer_value_short(phc_btt_group_short_ccds),
       .phc_btt_timer_ready_d(phc_btt_group_rd_ccds_ready_d)
   );
 
@@ -141,7 +141,7 @@ module phc_btt_group (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_group_wr_here),
       .phc_btt_timer_value(phc_btt_group_t_ccdl),
-      .phc_btt_timer_value_one(phc_btt_group_one_ccdl),
+      .phc_btt_timer_value_short(phc_btt_group_short_ccdl),
       .phc_btt_timer_ready_d(phc_btt_group_wr_ccdl_ready_d)
   );
 
@@ -152,11 +152,11 @@ module phc_btt_group (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_group_wr_other),
       .phc_btt_timer_value(phc_btt_group_t_ccds),
-      .phc_btt_timer_value_one(phc_btt_group_one_ccds),
+      .phc_btt_timer_value_short(phc_btt_group_short_ccds),
       .phc_btt_timer_ready_d(phc_btt_group_wr_ccds_ready_d)
   );
 
-  // write to read turnaround, at least 3 cycles
+  // write to read turnaround, at least 5 cycles
   phc_btt_timer #(
       .WIDTH(PHC_T_SUM_W)
   ) u_wtrl (
@@ -164,7 +164,7 @@ module phc_btt_group (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_group_wr_here),
       .phc_btt_timer_value(phc_btt_group_t_wtrl),
-      .phc_btt_timer_value_one(1'b0),
+      .phc_btt_timer_value_short(1'b0),
       .phc_btt_timer_ready_d(phc_btt_group_wtrl_ready_d)
   );
 
@@ -175,7 +175,7 @@ module phc_btt_group (
       .rst_n(rst_n),
       .phc_btt_timer_load(phc_btt_group_wr_other),
       .phc_btt_timer_value(phc_btt_group_t_wtrs),
-      .phc_btt_timer_value_one(1'b0),
+      .phc_btt_timer_value_short(1'b0),
       .phc_btt_timer_ready_d(phc_btt_group_wtrs_ready_d)
   );
 

@@ -5,7 +5,7 @@ module phc_btt_timer #(
     rst_n,
     phc_btt_timer_load,
     phc_btt_timer_value,
-    phc_btt_timer_value_one,
+    phc_btt_timer_value_short,
     phc_btt_timer_ready_d
 );
 
@@ -13,10 +13,11 @@ module phc_btt_timer #(
   input wire rst_n;
   input wire phc_btt_timer_load;
   input wire [WIDTH-1:0] phc_btt_timer_value;
-  input wire phc_btt_timer_value_one;
+  input wire phc_btt_timer_value_short;
   output wire phc_btt_timer_ready_d;
 
-  // a count of 0 or 1 means the dependent command may issue in this cycle
+  // the count is t - k + 1 in the k-th cycle after the load and stops at 1, and a count of 3 or less
+  // allows the dependent command on the bus in the cycle after next
   reg  [WIDTH-1:0] phc_btt_timer_count_q;
   wire [WIDTH-1:0] phc_btt_timer_count_d;
   wire [WIDTH-1:0] phc_btt_timer_count_next;
@@ -24,12 +25,11 @@ module phc_btt_timer #(
 
   assign phc_btt_timer_count_next = (|phc_btt_timer_count_q[WIDTH-1:1]) ?
       phc_btt_timer_count_q - {{(WIDTH - 1) {1'b0}}, 1'b1} : phc_btt_timer_count_q;
-  assign phc_btt_timer_ready_next = ~|phc_btt_timer_count_q[WIDTH-1:2] &
-      ~(phc_btt_timer_count_q[1] & phc_btt_timer_count_q[0]);
+  assign phc_btt_timer_ready_next = ~|phc_btt_timer_count_q[WIDTH-1:2];
 
   assign phc_btt_timer_count_d = phc_btt_timer_load ? phc_btt_timer_value :
       phc_btt_timer_count_next;
-  assign phc_btt_timer_ready_d = phc_btt_timer_load ? phc_btt_timer_value_one :
+  assign phc_btt_timer_ready_d = phc_btt_timer_load ? phc_btt_timer_value_short :
       phc_btt_timer_ready_next;
 
   always @(posedge clk or negedge rst_n) begin

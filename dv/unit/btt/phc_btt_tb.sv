@@ -23,7 +23,7 @@ module phc_btt_tb;
     K_SRX
   } kind_e;
 
-  // reference model written from the timing rules, in absolute pick cycles
+  // reference model written from the timing rules, in absolute bus cycles
   class btt_model;
     longint t[NUM_FIELDS];
     bit open[16];
@@ -106,19 +106,27 @@ module phc_btt_tb;
       return 1;
     endfunction
 
+    // every ACT rule except the bank's own state and tRP
+    function bit act_rules(int b, longint c);
+      if (!gate(c) || c < t_refpb[b] + t[PHC_TF_RFCPB]) return 0;
+      if (c < t_act[b] + t[PHC_TF_RC] || c < t_refab + t[PHC_TF_RFCAB]) return 0;
+      if (c < act_hist[3] + t[PHC_TF_FAW]) return 0;
+      for (int o = 0; o < 16; o++) begin
+        if (o == b) continue;
+        if (c < t_refpb[o] + t[PHC_TF_RREFD]) return 0;
+        if (c < t_act[o] + (same_bg(o, b) ? t[PHC_TF_RRDL] : t[PHC_TF_RRDS])) return 0;
+      end
+      return 1;
+    endfunction
+
+    // an ACT in cycle c would be the fifth of five inside tFAW if another ACT came just before it
+    function bit faw_next(longint c);
+      return c < act_hist[2] + t[PHC_TF_FAW];
+    endfunction
+
     function bit legal(kind_e k, int b, longint c);
       case (k)
-        K_ACT: begin
-          if (!gate(c) || !closed_idle(b, c)) return 0;
-          if (c < t_act[b] + t[PHC_TF_RC] || c < t_refab + t[PHC_TF_RFCAB]) return 0;
-          if (c < act_hist[3] + t[PHC_TF_FAW]) return 0;
-          for (int o = 0; o < 16; o++) begin
-            if (o == b) continue;
-            if (c < t_refpb[o] + t[PHC_TF_RREFD]) return 0;
-            if (c < t_act[o] + (same_bg(o, b) ? t[PHC_TF_RRDL] : t[PHC_TF_RRDS])) return 0;
-          end
-          return 1;
-        end
+        K_ACT:   return closed_idle(b, c) && act_rules(b, c);
         K_PRE:   return gate(c) && open[b] && !pend[b] && pre_timing(b, c);
         K_RD: begin
           if (!gate(c) || !open[b] || pend[b] || c < t_act[b] + t[PHC_TF_RCDRD]) return 0;
@@ -229,15 +237,15 @@ module phc_btt_tb;
   logic clk;
   logic rst_n;
   logic [PHC_TBL_W-1:0] phc_fpu_tbl;
-  logic phc_sch_row_valid;
-  logic [3:0] phc_sch_row_type;
-  logic [1:0] phc_sch_row_bg;
-  logic [1:0] phc_sch_row_ba;
-  logic [14:0] phc_sch_row_addr;
-  logic phc_sch_col_valid;
-  logic [1:0] phc_sch_col_type;
-  logic [1:0] phc_sch_col_bg;
-  logic [1:0] phc_sch_col_ba;
+  logic phc_phy_row_valid;
+  logic [3:0] phc_phy_row_type;
+  logic [1:0] phc_phy_row_bg;
+  logic [1:0] phc_phy_row_ba;
+  logic [14:0] phc_phy_row_addr;
+  logic phc_phy_col_valid;
+  logic [1:0] phc_phy_col_type;
+  logic [1:0] phc_phy_col_bg;
+  logic [1:0] phc_phy_col_ba;
   logic [15:0] phc_btt_act_ok;
   logic [15:0] phc_btt_pre_ok;
   logic [15:0] phc_btt_rd_ok;
@@ -250,6 +258,8 @@ module phc_btt_tb;
   logic phc_btt_pdx_ok;
   logic phc_btt_sre_ok;
   logic phc_btt_srx_ok;
+  logic phc_btt_faw_next;
+  logic [15:0] phc_btt_act_after_pre_ok;
   logic [15:0] phc_btt_bank_open;
   logic [239:0] phc_btt_bank_row;
   logic [15:0] phc_btt_bank_refreshing;
@@ -258,15 +268,15 @@ module phc_btt_tb;
       .clk(clk),
       .rst_n(rst_n),
       .phc_fpu_tbl(phc_fpu_tbl),
-      .phc_sch_row_valid(phc_sch_row_valid),
-      .phc_sch_row_type(phc_sch_row_type),
-      .phc_sch_row_bg(phc_sch_row_bg),
-      .phc_sch_row_ba(phc_sch_row_ba),
-      .phc_sch_row_addr(phc_sch_row_addr),
-      .phc_sch_col_valid(phc_sch_col_valid),
-      .phc_sch_col_type(phc_sch_col_type),
-      .phc_sch_col_bg(phc_sch_col_bg),
-      .phc_sch_col_ba(phc_sch_col_ba),
+      .phc_phy_row_valid(phc_phy_row_valid),
+      .phc_phy_row_type(phc_phy_row_type),
+      .phc_phy_row_bg(phc_phy_row_bg),
+      .phc_phy_row_ba(phc_phy_row_ba),
+      .phc_phy_row_addr(phc_phy_row_addr),
+      .phc_phy_col_valid(phc_phy_col_valid),
+      .phc_phy_col_type(phc_phy_col_type),
+      .phc_phy_col_bg(phc_phy_col_bg),
+      .phc_phy_col_ba(phc_phy_col_ba),
       .phc_btt_act_ok(phc_btt_act_ok),
       .phc_btt_pre_ok(phc_btt_pre_ok),
       .phc_btt_rd_ok(phc_btt_rd_ok),
@@ -279,6 +289,8 @@ module phc_btt_tb;
       .phc_btt_pdx_ok(phc_btt_pdx_ok),
       .phc_btt_sre_ok(phc_btt_sre_ok),
       .phc_btt_srx_ok(phc_btt_srx_ok),
+      .phc_btt_faw_next(phc_btt_faw_next),
+      .phc_btt_act_after_pre_ok(phc_btt_act_after_pre_ok),
       .phc_btt_bank_open(phc_btt_bank_open),
       .phc_btt_bank_row(phc_btt_bank_row),
       .phc_btt_bank_refreshing(phc_btt_bank_refreshing)
@@ -288,6 +300,8 @@ module phc_btt_tb;
   always #5 clk = ~clk;
 
   btt_model model;
+  btt_model bus_empty;
+  int closed_now;
   longint cyc;
   int passed;
   int failed;
@@ -428,42 +442,57 @@ module phc_btt_tb;
     end
   endfunction
 
+  // readiness in cycle cyc counts the bus up to cyc - 1 and speaks for cyc + 1, so it is compared
+  // with a copy of the model moved on one empty cycle
   function automatic void check_all();
+    btt_model ahead = new model;
+    ahead.advance(cyc + 1);
     for (int k = K_ACT; k <= K_SRX; k++) begin
       int banks = (k <= K_REFPB) ? 16 : 1;
       for (int b = 0; b < banks; b++) begin
-        bit want = model.legal(kind_e'(k), b, cyc);
+        bit want = ahead.legal(kind_e'(k), b, cyc + 1);
         bit got = dut_ok(kind_e'(k), b);
         if (got !== want) mismatch($sformatf("%s ok", kind_e'(k)), b, got, want);
       end
     end
     for (int b = 0; b < 16; b++) begin
       bit want_open = model.open[b] && !model.pend[b];
+      bit want_after_pre = ahead.act_rules(b, cyc + 1);
+      if (phc_btt_act_after_pre_ok[b] !== want_after_pre)
+        mismatch("act_after_pre_ok", b, phc_btt_act_after_pre_ok[b], want_after_pre);
       if (phc_btt_bank_open[b] !== want_open)
         mismatch("bank_open", b, phc_btt_bank_open[b], want_open);
       if (want_open && phc_btt_bank_row[b*15+:15] !== 15'(model.row[b]))
         mismatch("bank_row", b, 0, 1);
-      if (phc_btt_bank_refreshing[b] !== model.refreshing(b, cyc))
-        mismatch("bank_refreshing", b, phc_btt_bank_refreshing[b], model.refreshing(b, cyc));
+      if (phc_btt_bank_refreshing[b] !== ahead.refreshing(b, cyc + 1))
+        mismatch("bank_refreshing", b, phc_btt_bank_refreshing[b], ahead.refreshing(b, cyc + 1));
     end
+    if (phc_btt_faw_next !== ahead.faw_next(cyc + 1))
+      mismatch("faw_next", 0, phc_btt_faw_next, ahead.faw_next(cyc + 1));
   endfunction
 
-  // one cycle: the picks on the inputs belong to cycle cyc
+  // one cycle: the commands on the inputs are on the bus in cycle cyc
   task automatic tick();
-    if (phc_sch_row_valid) begin
-      model.apply_row(kind_e'(row_kind(phc_sch_row_type)), int'({phc_sch_row_bg, phc_sch_row_ba}),
-                      int'(phc_sch_row_addr), cyc);
+    bus_empty  = new model;
+    closed_now = -1;
+    if (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PREA) closed_now = 16;
+    if (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PRE)
+      closed_now = int'({phc_phy_row_bg, phc_phy_row_ba});
+    if (phc_phy_row_valid) begin
+      model.apply_row(kind_e'(row_kind(phc_phy_row_type)), int'({phc_phy_row_bg, phc_phy_row_ba}),
+                      int'(phc_phy_row_addr), cyc);
     end
-    if (phc_sch_col_valid) begin
-      model.apply_col(phc_sch_col_type[1], phc_sch_col_type[0], int'({phc_sch_col_bg, phc_sch_col_ba
+    if (phc_phy_col_valid) begin
+      model.apply_col(phc_phy_col_type[1], phc_phy_col_type[0], int'({phc_phy_col_bg, phc_phy_col_ba
                       }), cyc);
     end
     @(posedge clk);
     #1;
     cyc++;
-    phc_sch_row_valid = 0;
-    phc_sch_col_valid = 0;
+    phc_phy_row_valid = 0;
+    phc_phy_col_valid = 0;
     model.advance(cyc);
+    bus_empty.advance(cyc);
     check_all();
   endtask
 
@@ -498,18 +527,18 @@ module phc_btt_tb;
   endfunction
 
   function automatic void drive_row(kind_e k, int b, int r);
-    phc_sch_row_valid = 1;
-    phc_sch_row_type = row_code(k);
-    phc_sch_row_bg = 2'(b / 4);
-    phc_sch_row_ba = 2'(b % 4);
-    phc_sch_row_addr = 15'(r);
+    phc_phy_row_valid = 1;
+    phc_phy_row_type = row_code(k);
+    phc_phy_row_bg = 2'(b / 4);
+    phc_phy_row_ba = 2'(b % 4);
+    phc_phy_row_addr = 15'(r);
   endfunction
 
   function automatic void drive_col(bit write, bit auto_pre, int b);
-    phc_sch_col_valid = 1;
-    phc_sch_col_type = {write, auto_pre};
-    phc_sch_col_bg = 2'(b / 4);
-    phc_sch_col_ba = 2'(b % 4);
+    phc_phy_col_valid = 1;
+    phc_phy_col_type = {write, auto_pre};
+    phc_phy_col_bg = 2'(b / 4);
+    phc_phy_col_ba = 2'(b % 4);
   endfunction
 
   // block reset with a new table, released before the next edge
@@ -523,11 +552,17 @@ module phc_btt_tb;
     tick();
   endtask
 
-  function automatic bit legal_both(kind_e k, int b);
-    return model.legal(k, b, cyc) && dut_ok(k, b);
+  // a command goes out only where the readiness of the cycle before could allow it, as in the block
+  // (the rules also allow an ACT right after PDX with tXP of 1, but its unit learns of the PDX only
+  // from the bus), and the ACT right after a precharge of its bank is the one exception
+  function automatic bit legal_now(kind_e k, int b);
+    if (!model.legal(k, b, cyc)) return 0;
+    if (bus_empty.legal(k, b, cyc)) return 1;
+    return k == K_ACT && (closed_now == b || closed_now == 16);
   endfunction
 
-  // random stimulus over legal commands
+  // random stimulus over every command the rules allow in this cycle, a wider choice than the
+  // scheduler's
   task automatic random_run(int seed, int cycles, bit table_swaps, bit resets);
     int sr_hold = 0;
     int drain = 0;
@@ -576,7 +611,7 @@ module phc_btt_tb;
             default: weight = 1;
           endcase
           for (int b = 0; b < banks; b++) begin
-            if (legal_both(kind_e'(k), b)) begin
+            if (legal_now(kind_e'(k), b)) begin
               for (int w = 0; w < weight; w++) begin
                 cand_k.push_back(kind_e'(k));
                 cand_b.push_back(b);
@@ -607,11 +642,11 @@ module phc_btt_tb;
         bit col_w[$];
         for (int b = 0; b < 16; b++) begin
           if (b == row_bank) continue;
-          if (legal_both(K_RD, b)) begin
+          if (legal_now(K_RD, b)) begin
             col_b.push_back(b);
             col_w.push_back(0);
           end
-          if (legal_both(K_WR, b)) begin
+          if (legal_now(K_WR, b)) begin
             col_b.push_back(b);
             col_w.push_back(1);
           end
@@ -626,6 +661,17 @@ module phc_btt_tb;
   endtask
 
   // directed helpers
+  task automatic wait_legal(kind_e k, int b, output longint at);
+    int guard = 0;
+    while (!legal_now(
+        k, b
+    ) && guard < 2000) begin
+      tick();
+      guard++;
+    end
+    at = cyc;
+  endtask
+
   task automatic wait_ok(kind_e k, int b, output longint at);
     int guard = 0;
     while (!dut_ok(
@@ -732,9 +778,14 @@ module phc_btt_tb;
         n, 0, 1, K_PREA, 0, v + 20);
   endfunction
 
+  // each step goes on the bus in the first cycle the rules allow, and a rule of t cycles from the
+  // reference step in cycle S makes the target ready in S + t - 1, but not before the first cycle
+  // that counts the last step
   task automatic run_directed();
     longint at[4];
     longint ready_at;
+    longint last;
+    longint want;
     int errors_at_start;
     foreach (directed[i]) begin
       errors_at_start = errors;
@@ -747,20 +798,23 @@ module phc_btt_tb;
         int b = directed[i].bank[s];
         if (code == S_NONE) break;
         if (code >= S_RD) begin
-          wait_ok(code >= S_WR ? K_WR : K_RD, b, at[s]);
+          wait_legal(code >= S_WR ? K_WR : K_RD, b, at[s]);
           drive_col(code >= S_WR, code[0], b);
         end else begin
-          wait_ok(kind_e'(code), b, at[s]);
+          wait_legal(kind_e'(code), b, at[s]);
           drive_row(kind_e'(code), b, 5);
         end
+        last = at[s];
         tick();
       end
       wait_ok(directed[i].target, directed[i].target_bank, ready_at);
-      if (ready_at - at[directed[i].ref_step] != longint'(directed[i].gap)) begin
+      want = at[directed[i].ref_step] + longint'(directed[i].gap) - 1;
+      if (want < last + 1) want = last + 1;
+      if (ready_at != want) begin
         errors++;
-        $display("%s: %s bank %0d ready after %0d cycles, expected %0d", directed[i].name,
-                 directed[i].target, directed[i].target_bank, ready_at - at[directed[i].ref_step],
-                 directed[i].gap);
+        $display("%s: %s bank %0d ready %0d cycles after its reference, expected %0d",
+                 directed[i].name, directed[i].target, directed[i].target_bank,
+                 ready_at - at[directed[i].ref_step], want - at[directed[i].ref_step]);
       end
       if (errors == errors_at_start) passed++;
       else begin
@@ -768,6 +822,89 @@ module phc_btt_tb;
         $display("%s with value %0d failed", directed[i].name, directed[i].value[0]);
       end
     end
+  endtask
+
+  function automatic void expect_bit(string what, bit got, bit want);
+    if (got !== want) begin
+      errors++;
+      $display("cycle %0d: %s is %0d, expected %0d", cyc, what, got, want);
+    end
+  endfunction
+
+  function automatic void finish_case(string name, int errors_at_start);
+    if (errors == errors_at_start) passed++;
+    else begin
+      failed++;
+      $display("%s failed", name);
+    end
+  endfunction
+
+  // four ACTs in four bank groups on consecutive cycles at tRRD_S of 1, then a fifth tFAW after the
+  // first, where readiness in the cycle of the fourth counts only three ACTs and the look-ahead bit
+  // must hold off a fifth right after it
+  task automatic run_faw_window(int faw);
+    int errors_at_start = errors;
+    longint first;
+    use_quiet_table();
+    table_now[PHC_TF_FAW] = faw;
+    load_table();
+    first = cyc;
+    for (int n = 0; n < 4; n++) begin
+      expect_bit($sformatf("ACT %0d legal", n), legal_now(K_ACT, 4 * n), 1);
+      expect_bit("faw_next before the fourth ACT", phc_btt_faw_next, (n == 3) && (faw > 4));
+      drive_row(K_ACT, 4 * n, 9);
+      if (n == 3) expect_bit("act_ok of bank 1 with three ACTs counted", phc_btt_act_ok[1], 1);
+      tick();
+    end
+    for (int n = 4; n < faw + 2; n++) begin
+      expect_bit($sformatf("fifth ACT legal %0d cycles after the first", n), legal_now(K_ACT, 1),
+                 n >= faw);
+      expect_bit($sformatf("act_ok of bank 1, %0d cycles after the first ACT", n),
+                 phc_btt_act_ok[1], n + 1 >= faw);
+      tick();
+    end
+    finish_case($sformatf("tFAW window of %0d", faw), errors_at_start);
+  endtask
+
+  // ACT to bank 5, maybe an ACT to bank 6 of the same group, then PRE or PREA with tRP of 1, where
+  // the ACT right after the precharge is allowed when tRC and tRRD_L allow it
+  task automatic run_act_after_pre(bit all, int ras, int rc, int rrdl, bit other);
+    int errors_at_start = errors;
+    longint act_at;
+    longint other_at;
+    longint pre_at;
+    bit want;
+    use_quiet_table();
+    table_now[PHC_TF_RAS]  = ras;
+    table_now[PHC_TF_RC]   = rc;
+    table_now[PHC_TF_RRDL] = rrdl;
+    load_table();
+    act_at = cyc;
+    drive_row(K_ACT, 5, 3);
+    tick();
+    other_at = -1000;
+    if (other) begin
+      wait_legal(K_ACT, 6, other_at);
+      drive_row(K_ACT, 6, 4);
+      tick();
+    end
+    wait_legal(all ? K_PREA : K_PRE, 5, pre_at);
+    want = (pre_at + 1 >= act_at + rc) && (pre_at + 1 >= other_at + rrdl);
+    expect_bit("act_ok of the bank being precharged", phc_btt_act_ok[5], 0);
+    expect_bit("act_after_pre_ok", phc_btt_act_after_pre_ok[5], want);
+    drive_row(all ? K_PREA : K_PRE, 5, 0);
+    tick();
+    expect_bit("ACT legal after the precharge", legal_now(K_ACT, 5), want);
+    expect_bit("act_ok after the precharge", phc_btt_act_ok[5],
+               pre_at + 2 >= act_at + rc && pre_at + 2 >= other_at + rrdl);
+    finish_case($sformatf(
+                "ACT after %s, tRAS %0d tRC %0d tRRD_L %0d%s",
+                all ? "PREA" : "PRE",
+                ras,
+                rc,
+                rrdl,
+                other ? " with another ACT" : ""
+                ), errors_at_start);
   endtask
 
   task automatic random_phase(string name, int seed, int cycles, bit random_tables);
@@ -787,21 +924,23 @@ module phc_btt_tb;
 
   initial begin
     model = new();
+    bus_empty = new();
+    closed_now = -1;
     model.clear();
     cyc = 0;
     passed = 0;
     failed = 0;
     errors = 0;
     printed = 0;
-    phc_sch_row_valid = 0;
-    phc_sch_row_type = 0;
-    phc_sch_row_bg = 0;
-    phc_sch_row_ba = 0;
-    phc_sch_row_addr = 0;
-    phc_sch_col_valid = 0;
-    phc_sch_col_type = 0;
-    phc_sch_col_bg = 0;
-    phc_sch_col_ba = 0;
+    phc_phy_row_valid = 0;
+    phc_phy_row_type = 0;
+    phc_phy_row_bg = 0;
+    phc_phy_row_ba = 0;
+    phc_phy_row_addr = 0;
+    phc_phy_col_valid = 0;
+    phc_phy_col_type = 0;
+    phc_phy_col_bg = 0;
+    phc_phy_col_ba = 0;
     use_reset_table(0);
     phc_fpu_tbl = pack_table(table_now);
     model.set_table(table_now);
@@ -813,6 +952,16 @@ module phc_btt_tb;
 
     foreach (directed_values[n]) build_directed(directed_values[n]);
     run_directed();
+
+    foreach (directed_values[n]) run_faw_window(directed_values[n]);
+    run_faw_window(8);
+    for (int all = 0; all < 2; all++) begin
+      run_act_after_pre(all, 2, 3, 1, 0);
+      run_act_after_pre(all, 2, 4, 1, 0);
+      run_act_after_pre(all, 1, 1, 1, 0);
+      run_act_after_pre(all, 1, 2, 2, 1);
+      run_act_after_pre(all, 1, 2, 3, 1);
+    end
 
     for (int p = 0; p < 3; p++) begin
       use_reset_table(p);
