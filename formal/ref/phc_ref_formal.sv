@@ -10,7 +10,7 @@ module phc_ref_formal (
     input logic        phc_frm_prea_ok,
     input logic        phc_frm_refab_ok,
     input logic [15:0] phc_frm_busy,
-    input logic        phc_frm_grant,
+    input logic        phc_frm_pick,
     input logic [ 1:0] phc_frm_mode,
     input logic        phc_frm_order,
     input logic [ 3:0] phc_frm_post,
@@ -70,6 +70,8 @@ module phc_ref_formal (
   end
 
   logic [15:0] phc_frm_refreshing;
+  // the scheduler registers its pick onto the bus, and the grant is the bus command
+  logic        phc_frm_grant_q;
   logic [15:0] phc_ref_claim;
   logic [15:0] phc_ref_force;
   logic        phc_ref_req_valid;
@@ -94,7 +96,7 @@ module phc_ref_formal (
       .phc_btt_bank_refreshing(phc_frm_refreshing),
       .phc_btt_refab_ok       (phc_frm_refab_ok),
       .phc_sch_bank_busy      (phc_frm_busy),
-      .phc_sch_ref_grant      (phc_frm_grant),
+      .phc_sch_ref_grant      (phc_frm_grant_q),
       .phc_ref_claim          (phc_ref_claim),
       .phc_ref_force          (phc_ref_force),
       .phc_ref_req_valid      (phc_ref_req_valid),
@@ -119,8 +121,11 @@ module phc_ref_formal (
       ((phc_frm_rtp >= phc_frm_write_close) ? {2'd0, phc_frm_rtp} : phc_frm_write_close);
   wire [ 7:0] phc_frm_gap_pb = (phc_frm_rrefd >= phc_frm_rrds) ? phc_frm_rrefd : phc_frm_rrds;
   wire [9:0] phc_frm_ref_gap = phc_frm_per_bank ? {2'd0, phc_frm_gap_pb} : phc_frm_rfcab;
-  wire [ 9:0] phc_frm_bound = {2'd0, phc_frm_wait} + phc_frm_close_max + {2'd0, phc_frm_rp} +
-      phc_frm_ref_gap;
+  // the request after a close waits for its grant on the bus, so tRP counts at least two cycles,
+  // and the claim ends a cycle after the pick of its REF
+  wire [ 7:0] phc_frm_rp_seen = (phc_frm_rp >= 8'd2) ? phc_frm_rp : 8'd2;
+  wire [ 9:0] phc_frm_bound = {2'd0, phc_frm_wait} + phc_frm_close_max + {2'd0, phc_frm_rp_seen} +
+      phc_frm_ref_gap + 10'd1;
   wire [15:0] phc_frm_refi = phc_frm_per_bank ? {4'd0, phc_frm_refipb} : phc_frm_refiab;
   wire [15:0] phc_frm_half = (phc_frm_refi - 16'd1) >> 1;
   wire signed [5:0] phc_frm_debt_wide = {phc_ref_debt[4], phc_ref_debt};
@@ -139,12 +144,13 @@ module phc_ref_formal (
   wire phc_frm_ok = (phc_frm_is_pre && phc_frm_pre_ok[phc_frm_target]) ||
       (phc_frm_is_prea && phc_frm_prea_ok) || (phc_frm_is_refpb && phc_frm_refpb_ok[phc_frm_target]) ||
       (phc_frm_is_refab && phc_frm_refab_ok);
-  wire phc_frm_granted = phc_frm_grant && phc_ref_req_valid;
+  wire phc_frm_granted = phc_frm_grant_q && phc_ref_req_valid;
   // an opportunistic refresh is dropped once its target has a queued request
   wire phc_frm_target_busy = phc_frm_is_refab ? (|phc_frm_busy) : phc_frm_busy[phc_frm_target];
   wire phc_frm_target_open = (phc_frm_is_prea || phc_frm_is_refab) ? (|phc_frm_bank_open) :
       phc_frm_bank_open[phc_frm_target];
   wire phc_frm_claimed = |phc_ref_claim;
+  wire [15:0] phc_frm_target_mask = phc_frm_all_bank ? 16'hffff : (16'd1 << phc_frm_target);
   wire phc_frm_forced = |phc_ref_force;
   wire phc_frm_closed_now = phc_frm_claimed && ((phc_ref_claim & phc_frm_bank_open) == 16'd0);
 
@@ -156,6 +162,8 @@ module phc_ref_formal (
   logic [2:0] phc_frm_timer_q[16];
   logic [15:0] phc_frm_open_past_q;
   logic [15:0] phc_frm_claim_past_q;
+  logic [15:0] phc_frm_claim_past2_q;
+  logic phc_frm_valid_past_q;
   logic phc_frm_run_past_q;
   logic phc_frm_exit_past_q;
   logic phc_frm_first_q;
@@ -205,7 +213,9 @@ module phc_ref_formal (
       for (int b = 0; b < 16; b++) phc_frm_timer_q[b] <= 3'd0;
       phc_frm_steady_q <= phc_frm_run || phc_frm_exit;
       phc_frm_first_q <= 1'b0;
+      phc_frm_grant_q <= 1'b0;
     end else begin
+      phc_frm_grant_q <= phc_frm_pick;
       phc_frm_steady_q <= (phc_frm_run || phc_frm_exit) && (phc_frm_steady_q || phc_frm_restart);
       phc_frm_first_q <= phc_frm_first && !(phc_frm_granted && phc_frm_is_ref);
       phc_frm_claim_age_q <= !phc_frm_claimed ? 6'd0 :
@@ -227,13 +237,16 @@ module phc_ref_formal (
     end
     phc_frm_open_past_q <= phc_frm_bank_open;
     phc_frm_claim_past_q <= phc_ref_claim;
+    phc_frm_claim_past2_q <= phc_frm_claim_past_q;
+    phc_frm_valid_past_q <= rst_n && phc_ref_req_valid;
     phc_frm_run_past_q <= phc_frm_run;
     phc_frm_exit_past_q <= phc_frm_exit;
     phc_frm_granted_past_q <= phc_frm_granted;
     phc_frm_type_past_q <= phc_ref_req_type;
     phc_frm_target_past_q <= phc_frm_target;
-    phc_frm_hold_past_q <= rst_n && phc_ref_req_valid && !phc_frm_grant && phc_frm_run &&
-        !phc_frm_restart && (phc_frm_is_ref != phc_frm_target_open) &&
+    phc_frm_hold_past_q <= rst_n && phc_ref_req_valid && !phc_frm_grant_q && phc_frm_run &&
+        !phc_frm_restart && (phc_frm_is_ref ? !phc_frm_target_open :
+        (phc_frm_target_open || phc_frm_all_bank)) &&
         !(phc_frm_is_ref && !phc_ref_req_urgent && phc_frm_target_busy);
     phc_frm_urgent_past_q <= phc_ref_req_urgent;
     phc_frm_fields_q <= phc_frm_fields;
@@ -274,15 +287,26 @@ module phc_ref_formal (
     if (!phc_frm_init_q) assume (phc_frm_fields == phc_frm_fields_q);
   end
 
-  // scheduler and tracker contract, with the scheduler never held by the power unit
+  // scheduler and tracker contract, with the scheduler never held by the power unit. the pick
+  // ignores the request in the grant cycle, and readiness and bank state count the bus up to the
+  // cycle before.
   always_comb begin
-    assume (!phc_frm_grant || (phc_ref_req_valid && phc_frm_ok));
-    assume (!(phc_ref_req_valid && phc_ref_req_urgent && phc_frm_ok) || phc_frm_grant);
+    assume (!phc_frm_pick || (phc_ref_req_valid && phc_frm_ok && !phc_frm_grant_q));
+    assume (!phc_frm_pick || phc_ref_req_urgent || !phc_frm_target_busy);
+    // the power unit holds the schedulers whenever refresh does not run
+    assume (!phc_frm_pick || phc_frm_run);
+    assume (!(phc_ref_req_valid && phc_ref_req_urgent && phc_frm_ok && !phc_frm_grant_q) ||
+        phc_frm_pick);
     assume ((phc_frm_pre_ok & ~phc_frm_bank_open) == 16'd0);
     assume ((phc_frm_refpb_ok & (phc_frm_bank_open | phc_frm_refreshing)) == 16'd0);
     assume (!phc_frm_refab_ok || ((phc_frm_bank_open | phc_frm_refreshing) == 16'd0));
     if (!phc_frm_init_q) begin
-      assume ((phc_frm_bank_open & ~phc_frm_open_past_q & phc_frm_claim_past_q) == 16'd0);
+      // an ACT picked in the cycle before a claim shows reaches the bank state a cycle later
+      assume ((phc_frm_bank_open & ~phc_frm_open_past_q & phc_frm_claim_past2_q) == 16'd0);
+      // an ACT on the bus masks a REF to its bank in the same cycle
+      if (phc_frm_grant_q && phc_frm_is_ref) begin
+        assume ((phc_frm_bank_open & ~phc_frm_open_past_q & phc_frm_target_mask) == 16'd0);
+      end
       if (phc_frm_granted_past_q) begin
         if (phc_frm_type_past_q == PHC_ROW_PRE || phc_frm_type_past_q == PHC_ROW_REFPB) begin
           assume (!phc_frm_bank_open[phc_frm_target_past_q]);
@@ -297,17 +321,19 @@ module phc_ref_formal (
       if (phc_frm_per_bank) begin
         assume ((phc_ref_force & phc_frm_bank_open & ~phc_frm_pre_ok) == 16'd0);
       end else begin
-        assume (phc_frm_prea_ok || (phc_frm_bank_open == 16'd0));
+        assume (phc_frm_prea_ok);
       end
     end
-    // an ACT to another bank in the cycle before the REFpb is ready adds tRRD_S - 1
+    // an ACT to another bank picked in the cycle before the REFpb is ready, or in the grant cycle
+    // of the close, adds tRRD_S - 1
     if (phc_frm_per_bank && phc_frm_closed_now &&
-        ({5'd0, phc_frm_closed_run} + 9'd1 >= {1'b0, phc_frm_rp} + {1'b0, phc_frm_rrds}) &&
-        ({4'd0, phc_frm_since_ref_q} >= phc_frm_rrefd)) begin
+        ({5'd0, phc_frm_closed_run} + 9'd2 >= {1'b0, phc_frm_rp_seen} + {1'b0, phc_frm_rrds}) &&
+        ({4'd0, phc_frm_since_ref_q} + 8'd1 >= phc_frm_rrefd)) begin
       assume ((phc_ref_claim & ~phc_frm_refpb_ok) == 16'd0);
     end
-    if (phc_frm_all_bank && phc_frm_closed_now && ({4'd0, phc_frm_closed_run} >= phc_frm_rp) &&
-        ({6'd0, phc_frm_since_ref_q} >= phc_frm_rfcab)) begin
+    if (phc_frm_all_bank && phc_frm_closed_now &&
+        ({4'd0, phc_frm_closed_run} + 8'd1 >= phc_frm_rp_seen) &&
+        ({6'd0, phc_frm_since_ref_q} + 10'd1 >= phc_frm_rfcab)) begin
       assume (phc_frm_refab_ok);
     end
   end
@@ -343,6 +369,10 @@ module phc_ref_formal (
 `endif
 `ifdef PHC_FRM_CLAIM
       a_claim_permitted : assert (!phc_frm_claimed || (phc_frm_debt_wide + phc_frm_pull_wide > 0));
+      // the request picked in the cycle before is still shown in its grant cycle
+      a_grant_same :
+      assert (!phc_frm_grant_q || (phc_frm_valid_past_q && phc_ref_req_valid &&
+          (phc_ref_req_type == phc_frm_type_past_q) && (phc_frm_target == phc_frm_target_past_q)));
       a_request_hold :
       assert (!phc_frm_hold_past_q || (phc_ref_req_valid &&
           (phc_ref_req_type == phc_frm_type_past_q) && (phc_frm_target == phc_frm_target_past_q) &&
@@ -359,7 +389,6 @@ module phc_ref_formal (
   end
 
   // helper invariants, proved with each property to keep the induction short
-  wire [15:0] phc_frm_target_mask = phc_frm_all_bank ? 16'hffff : (16'd1 << phc_frm_target);
   wire [ 5:0] phc_frm_wait6 = phc_frm_wait[5:0];
   always_comb begin
     if (rst_n) begin
@@ -389,9 +418,10 @@ module phc_ref_formal (
       assert (!(phc_frm_run || phc_frm_exit) || phc_frm_restart ||
           ((u_ref.phc_ref_last_full_q == phc_frm_refi - 16'd2) &&
           (u_ref.phc_ref_last_half_q == phc_frm_half - 16'd1)));
+      // an ACT picked in the cycle before the claim shows opens the bank two cycles into it
       h_ref_closed :
       assert (!phc_ref_req_valid || !phc_frm_is_ref || !phc_frm_claimed ||
-          (phc_frm_claim_age_q == 6'd0) || !phc_frm_target_open);
+          (phc_frm_claim_age_q <= 6'd1) || !phc_frm_target_open);
     end
   end
 

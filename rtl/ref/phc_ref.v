@@ -194,12 +194,15 @@ module phc_ref (
   wire phc_ref_grant_ref = phc_ref_grant && phc_ref_req_is_ref;
   wire phc_ref_grant_close = phc_ref_grant && !phc_ref_req_is_ref;
 
-  // a refresh whose bank was opened or a close whose bank was closed is dropped, and so is an
-  // opportunistic refresh whose bank is queued, so that the pick moves on to an idle bank
+  // a refresh whose bank was opened or a PRE whose bank was closed is dropped, and so is an
+  // opportunistic refresh whose bank is queued, so that the pick moves on to an idle bank. the
+  // grant arrives a cycle after the pick, so a request is dropped only where the scheduler cannot
+  // have picked it. PREA is ready with every bank closed, so it is kept until granted.
   wire phc_ref_target_busy = phc_ref_all_bank ? (|phc_sch_bank_busy) :
       phc_sch_bank_busy[phc_ref_target_q];
   wire phc_ref_withdraw = phc_ref_req_valid_q && !phc_ref_grant &&
-      ((phc_ref_req_is_ref == phc_ref_target_open) ||
+      ((phc_ref_req_is_ref && phc_ref_target_open) ||
+       (!phc_ref_req_is_ref && !phc_ref_target_open && !phc_ref_all_bank) ||
        (phc_ref_req_is_ref && !phc_ref_req_urgent_q && phc_ref_target_busy));
   wire phc_ref_req_live = phc_ref_req_valid_q && !phc_ref_grant && !phc_ref_withdraw;
 
