@@ -238,22 +238,25 @@ module phc_fe (
   reg phc_fe_quiet_q;
   reg phc_fe_busy_q;
   reg phc_fe_decerr_q;
+  reg phc_fe_port_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phc_fe_quiet_q  <= 1'b0;
-      phc_fe_busy_q   <= 1'b0;
+      phc_fe_quiet_q <= 1'b0;
+      phc_fe_busy_q <= 1'b0;
       phc_fe_decerr_q <= 1'b0;
+      phc_fe_port_valid_q <= 1'b0;
     end else begin
-      phc_fe_quiet_q  <= ~phc_fpu_fe_enable & ~phc_fe_wr_pending & ~phc_fe_rd_pending;
-      phc_fe_busy_q   <= phc_fe_wr_busy | phc_fe_rd_busy;
+      phc_fe_quiet_q <= ~phc_fpu_fe_enable & ~phc_fe_wr_pending & ~phc_fe_rd_pending;
+      phc_fe_busy_q <= phc_fe_wr_busy | phc_fe_rd_busy;
       phc_fe_decerr_q <= phc_fe_wr_decerr | phc_fe_rd_decerr;
+      phc_fe_port_valid_q <= phc_axi_awvalid | phc_axi_wvalid | phc_axi_arvalid;
     end
   end
 
   assign phc_fe_quiet = phc_fe_quiet_q;
   assign phc_fe_busy = phc_fe_busy_q;
   assign phc_fe_decerr_pulse = phc_fe_decerr_q;
-  assign phc_fe_port_valid = phc_axi_awvalid | phc_axi_wvalid | phc_axi_arvalid;
+  assign phc_fe_port_valid = phc_fe_port_valid_q;
 
 endmodule
