@@ -111,11 +111,11 @@ module phc_btt_bank (
       (phc_btt_bank_pending_q & ~phc_btt_bank_close);
 
   // the auto-precharge fires in the first cycle an explicit PRE would be legal, decided a cycle ahead
-  // for the look-ahead readiness, where only the RDA or WRA itself can be on the bus (a WRA never
-  // fires in the next cycle, because write recovery is at least 5 cycles)
-  assign phc_btt_bank_fire_d = phc_btt_bank_pending_d & phc_btt_bank_ras_ready_q &
-      (phc_btt_bank_rd ? phc_btt_bank_one_rtp : phc_btt_bank_rtp_ready_q) &
-      ~phc_btt_bank_wr & phc_btt_bank_wrrec_ready_q;
+  // for the look-ahead readiness, when only the RDA itself can be on the bus for this bank (write
+  // recovery is at least 5 cycles, so a WRA never fires in the next cycle)
+  assign phc_btt_bank_fire_d = phc_btt_bank_ras_ready_q & phc_btt_bank_wrrec_ready_q &
+      ((phc_btt_bank_pending_q & ~phc_btt_bank_fire_q & phc_btt_bank_rtp_ready_q) |
+       (phc_btt_bank_rd & phc_btt_bank_auto & phc_btt_bank_one_rtp));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
