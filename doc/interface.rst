@@ -820,6 +820,13 @@ commands stop, the engine issues PRE (PREA in all-bank mode) as soon as timing a
 Claimed refresh commands go before every scheduler row command, and only the frequency and power unit's
 commands go before them. No refresh command is issued while that unit holds the schedulers.
 
+The engine learns that a command of its own was issued only from the PHY bus, in the cycle the command is
+on it, and it raises its next request at the end of that cycle. A REF therefore follows its PRE or PREA by
+at least two cycles, and two REFs of one engine are at least two cycles apart. A PREA, once requested, is
+issued even if the scheduler has closed every bank in the meantime. An ACT issued in the cycle after the
+engine picks a closed bank for a claim opens that bank before the claim can block it, and its forced close
+then follows one cycle after the first cycle its timing allows.
+
 Continuous mode
 ~~~~~~~~~~~~~~~
 
@@ -874,18 +881,31 @@ Idle power-down
 The block is idle in a cycle in which no AWVALID, WVALID or ARVALID is high at the port, the front end holds
 no work in its FIFOs, burst generators or pipeline stages, both queues, write data sequencers and
 issued-read FIFOs are empty, both refresh debts are zero or below and neither refresh engine holds a claim.
-The idle condition is registered once before use.
+The idle condition is registered once before use, and the port valids are registered once more before
+they enter it.
 
 With PD.EN set, power-down is entered when the registered idle condition has held for PD.IDLE consecutive
-cycles, no switch is pending and no claim is held in that cycle. The schedulers stop in that cycle, and PDE
-is issued on both pseudo-channels once its timing rules allow. If the block stops being idle or a claim is
-raised before PDE issues, it returns to normal operation without a PDE. Banks may remain open through
-power-down.
+cycles, no switch is pending and no claim is held in that cycle. The schedulers stop from the next cycle.
+A command they picked in the cycle of the decision still reaches the bus, and PDE is decided only once
+the trackers count it. If the block stops being idle or a claim is raised before PDE is decided, it
+returns to normal operation without a PDE. Banks may remain open through power-down.
 
 Power-down ends in the first cycle in which a claim is held or the registered idle condition fails, for
 example through a valid at the port, a unit in the front end or a queue, a refresh debt reaching one, or a
 switch request. PDX is issued on both pseudo-channels once tPD has passed since PDE, and the next command
 follows tXP later. The AXI port stays open during power-down.
+
+Issue of power commands
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The frequency and power unit decides PDE, PDX, SRE, SRX, MRS and the PREA of a switch itself, only in a
+cycle in which it holds the schedulers and no scheduler command is on either bus. The command is on both
+buses two cycles after the decision. The unit spaces its own commands exactly: MRS after MRS by tMRD, PDX
+after PDE by tPD, MR0 after SRX by tXS, and the end of initialization or of a switch follows MR7 by tMRD.
+PDE, SRE, SRX and PREA are decided on the trackers' readiness, which counts the bus up to the cycle
+before and looks one cycle ahead, so each of them can follow the first cycle its timing rules allow by one
+cycle, and SRE follows its PREA by at least three cycles. A power command is never decided in the cycle
+its predecessor is on the bus.
 
 
 Register map
@@ -1561,11 +1581,11 @@ clear, so software can choose these fields in any combination and leave the rest
    * - Continuous-mode thresholds
      - −PULL ≤ REF_CONT.OFF < REF_CONT.ON ≤ POST, as signed values, when CONT_EN is set
    * - Debt bound, all-bank mode
-     - (tREFIab − 1) >> 1 > REFWAIT + max(tRAS, tRTP, WL + 2 + tWR) + tRP + tRFCab + E, for every table
-       used in this mode
+     - (tREFIab − 1) >> 1 > max(REFWAIT + max(tRAS, tRTP, WL + 2 + tWR), E) + max(tRP, 2) + tRFCab + 1,
+       for every table used in this mode
    * - Debt bound, per-bank mode
-     - (tREFIpb − 1) >> 1 > REFWAIT + max(tRAS, tRTP, WL + 2 + tWR) + tRP + max(tRREFD, tRRD_S) + E, for
-       every table used in this mode
+     - (tREFIpb − 1) >> 1 > max(REFWAIT + max(tRAS, tRTP, WL + 2 + tWR), E) + max(tRP, 2) +
+       max(tRREFD, tRRD_S) + 1, for every table used in this mode
    * - Watermarks
      - SCH_WM.LOW < SCH_WM.HIGH
    * - Per-bank refresh recovery
@@ -1576,9 +1596,12 @@ clear, so software can choose these fields in any combination and leave the rest
        for every table used in that mode
 
 The debt bound states that the halved interval exceeds the longest claim, so at most one tick can arrive
-while a claim is served and the debt never passes P. E is tPD + tXP when PD.EN is set and zero otherwise,
-because a claim raised during power-down must wait for PDX, which may come up to tPD after PDE, and
-then for tXP. tRFCpb is absent from the per-bank bound because a
+while a claim is served and the debt never passes P. The engine sees its grant on the bus, a cycle after
+the pick, which adds one cycle, and it requests the REF only after its PRE or PREA is on the bus, so tRP
+counts at least two. E is tPD + tXP + 1 when PD.EN is set and zero otherwise, because a claim raised
+during power-down waits for PDX, which may come up to tPD after PDE and two cycles after its decision,
+and then for tXP. REFWAIT runs during that wait and no column command reaches the claimed bank before
+PDX, so the longer of the two counts. tRFCpb is absent from the per-bank bound because a
 REFpb blocks only its own bank and the next REFpb goes to another bank. Other banks keep taking ACTs during
 a per-bank claim, and the scheduler may issue one in the cycle before the claimed REFpb would be ready. That
 ACT delays the REFpb by up to tRRD_S − 1 cycles beyond tRP after the forced PRE, so the per-bank bound
