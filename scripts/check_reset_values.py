@@ -91,14 +91,15 @@ def check_mode(tables, config, mode, pd_enable, cont_enable):
 
     for point, t in enumerate(tables):
         close = max(t["RAS"], t["RTP"], t["WL"] + 2 + t["WR"])
-        extra = t["PD"] + t["XP"] if pd_enable else 0
+        extra = t["PD"] + t["XP"] + 1 if pd_enable else 0
+        start = max(t["REFWAIT"] + close, extra) + max(t["RP"], 2)
         if mode == 1:
             interval = t["REFIAB"]
-            claim = t["REFWAIT"] + close + t["RP"] + t["RFCAB"] + extra
+            claim = start + t["RFCAB"] + 1
             bound = "all-bank"
         else:
             interval = t["REFIPB"]
-            claim = t["REFWAIT"] + close + t["RP"] + max(t["RREFD"], t["RRDS"]) + extra
+            claim = start + max(t["RREFD"], t["RRDS"]) + 1
             bound = "per-bank"
         if not half(interval) > claim:
             fail("%s, point %d: debt bound, %s mode, (tREFI - 1) >> 1 = %d is not above %d" %

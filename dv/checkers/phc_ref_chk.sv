@@ -76,12 +76,18 @@ module phc_ref_chk (
   wire [9:0] phc_chk_gap_pb = (phc_chk_rrefd >= phc_chk_rrds) ? phc_chk_rrefd : phc_chk_rrds;
   wire [9:0] phc_chk_gap = (phc_chk_mode == PHC_REF_PER_BANK) ? phc_chk_gap_pb :
       phc_fpu_tbl[PHC_T_RFCAB_LSB+:PHC_T_RFCAB_W];
-  // a claim raised in power-down waits for PDX and then tXP
+  // a claim raised in power-down waits for PDX and then tXP, while REFWAIT runs
   wire [9:0] phc_chk_exit = phc_fpu_cfg[PHC_C_PD_EN_LSB] ?
-      {2'd0, phc_fpu_tbl[PHC_T_PD_LSB+:PHC_T_PD_W]} + {2'd0, phc_fpu_tbl[PHC_T_XP_LSB+:PHC_T_XP_W]} : 10'd0;
-  wire [11:0] phc_chk_bound = {4'd0, phc_fpu_tbl[PHC_T_REFWAIT_LSB+:PHC_T_REFWAIT_W]} +
-      {2'd0, phc_chk_close} + {4'd0, phc_fpu_tbl[PHC_T_RP_LSB+:PHC_T_RP_W]} + {2'd0, phc_chk_gap} +
-      {2'd0, phc_chk_exit};
+      {2'd0, phc_fpu_tbl[PHC_T_PD_LSB+:PHC_T_PD_W]} + {2'd0, phc_fpu_tbl[PHC_T_XP_LSB+:PHC_T_XP_W]} +
+      10'd1 : 10'd0;
+  wire [9:0] phc_chk_hits = {2'd0, phc_fpu_tbl[PHC_T_REFWAIT_LSB+:PHC_T_REFWAIT_W]} + phc_chk_close;
+  wire [9:0] phc_chk_start = (phc_chk_hits >= phc_chk_exit) ? phc_chk_hits : phc_chk_exit;
+  // the REF is requested only after the grant of the close, so tRP counts at least two cycles, and
+  // the claim ends with the grant a cycle after the pick
+  wire [9:0] phc_chk_rp = {2'd0, phc_fpu_tbl[PHC_T_RP_LSB+:PHC_T_RP_W]};
+  wire [9:0] phc_chk_rp_seen = (phc_chk_rp >= 10'd2) ? phc_chk_rp : 10'd2;
+  wire [11:0] phc_chk_bound = {2'd0, phc_chk_start} + {2'd0, phc_chk_rp_seen} + {2'd0, phc_chk_gap} +
+      12'd1;
 
   // request that can no longer be granted
   wire [3:0] phc_chk_target = {phc_ref_req_bg, phc_ref_req_ba};
@@ -172,11 +178,12 @@ module phc_ref_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       phc_chk_claimed |-> phc_chk_debt + phc_chk_pull > 0);
 
-  // request held until granted
+  // request held until granted, and a PREA held also once every bank is closed
   a_request_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       phc_ref_req_valid && !phc_sch_ref_grant && phc_fpu_ref_run && !phc_fpu_ref_restart &&
-      (phc_chk_is_ref != phc_chk_target_open) &&
+      (phc_chk_is_ref ? !phc_chk_target_open :
+      (phc_chk_target_open || phc_ref_req_type == PHC_ROW_PREA)) &&
       !(phc_chk_is_ref && !phc_ref_req_urgent && phc_chk_target_busy)
       |=> phc_ref_req_valid && $stable(
       phc_ref_req_type
@@ -188,6 +195,20 @@ module phc_ref_chk (
       phc_ref_req_urgent
   ));
 
+
+  // the grant arrives with the command on the bus, a cycle after the pick, and finds the request
+  // that was picked. the scheduler ignores the request in that cycle, so no grant follows at once.
+  a_grant_same :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phc_sch_ref_grant |-> $past(phc_ref_req_valid) && phc_ref_req_valid && $stable(
+      phc_ref_req_type
+  ) && $stable(
+      phc_ref_req_bg
+  ) && $stable(
+      phc_ref_req_ba
+  ));
+  a_grant_once :
+  assert property (@(posedge clk) disable iff (!rst_n) phc_sch_ref_grant |=> !phc_sch_ref_grant);
 
   // a close is requested only for a force-closed bank
   a_close_forced :
