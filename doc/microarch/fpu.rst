@@ -6,6 +6,30 @@ sequence that involves the whole channel: initialization, frequency switch and i
 state machine with a clock-change handshake beside it. Its state is visible in STATUS.STATE, whose encoding
 the interface specification gives (Control and status).
 
+Every output comes from a register. The decisions that combine other units' flags (the drain, the idle
+condition, power-down entry and exit, and the issue of its own commands) are made from its inputs and
+registered here, and no path runs from an input to an output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Output
+     - Register and meaning
+   * - ``phc_fpu_sch_hold``
+     - Hold flop. While high the schedulers pick nothing.
+   * - ``phc_fpu_row_valid``
+     - Go flop, a one-cycle pulse. Both schedulers load the command into their row bus registers at the
+       end of that cycle, so it is on both buses in the next.
+   * - ``phc_fpu_row_type``, ``phc_fpu_row_addr``
+     - Loaded with the go. The address carries the MRS index and value and is zero otherwise.
+   * - ``phc_fpu_ref_run``, ``phc_fpu_ref_exit``, ``phc_fpu_ref_restart``, ``phc_fpu_ref_freeze``
+     - Refresh control flops. The restart pulse of a switch is in the cycle SRX is on the bus.
+   * - ``phc_fpu_tbl``, ``phc_fpu_cfg``, ``phc_fpu_fe_enable``
+     - Active table, active configuration and front-end enable.
+   * - ``phc_fpu_pd``, ``phc_fpu_sr``
+     - Power state, set and cleared in the cycle PDE, PDX, SRE or SRX is on the bus.
+
 Active table and configuration
 ------------------------------
 
@@ -45,22 +69,48 @@ drain completes, a claim that is still held is dropped with the run, and the deb
 
 The device counts its retention from reset release and from SRX. At both the unit pulses
 ``phc_fpu_ref_restart`` and raises ``phc_fpu_ref_exit``, which lets the refresh intervals count while no
-refresh can issue. Exit ends, and ``phc_fpu_ref_run`` rises, when the tracker allows an MRS again after MR7,
-which is tMRD later because every bank is closed and nothing else is issued. The schedulers are held until
-then as well, since tMRD binds every command.
+refresh can issue. Exit ends, and ``phc_fpu_ref_run`` rises, tMRD after MR7 is on the bus. The schedulers
+are held until then as well, since tMRD binds every command.
 
-Power-down is decided from the registered idle condition and an idle counter. The hold to the schedulers is
-raised in the cycle of the decision, so no command of that cycle can meet the PDE. If the idle condition
-fails before PDE issues, the unit returns to normal operation. PDX waits for the idle condition to fail and
-for the tracker's PDX readiness.
+Power-down is decided from the registered idle condition and an idle counter. The decision raises the hold
+and moves the state machine at the same edge, so the schedulers stop from the next cycle. A command they
+picked in the deciding cycle is on the bus in the first held cycle, and the PDE go waits until the trackers
+count it. If the idle condition fails before the PDE go, the unit returns to normal operation. The port
+valids reach the idle condition through a register in the front end and the unit's own idle register, two
+cycles after the port. PDX is decided as soon as the idle condition fails and tPD has passed since PDE.
 
 A refresh claim is part of the idle condition, and because the registered condition sees it a cycle late,
-the decision, the PDE and the PDX also read the claim flags of both engines directly. A claim raised in the
-cycle of the decision therefore cancels the entry, and one raised after PDE ends power-down as soon as tPD
-allows.
+the decision and both gos also read the claim flags of both engines directly. A claim raised in the cycle
+of the decision therefore cancels the entry, and one raised after the PDE go ends power-down as soon as
+tPD allows. A refresh command picked in the deciding cycle changes the debt and claim flags at the end of
+its grant cycle, which is the first held cycle, so the PDE go already sees them.
 
-Every command the unit issues (MRS, PREA, PDE, PDX, SRE, SRX) goes to both schedulers in the same cycle, and
-only when the tracker of both pseudo-channels allows it. The schedulers grant it unconditionally.
+Command issue
+-------------
+
+The unit decides every command it issues (MRS, PREA, PDE, PDX, SRE, SRX) and registers a go in a cycle in
+which its state wants the command, the hold is already high, ``phc_sch_bus_active`` is low on both
+pseudo-channels and its own spacing allows the command. PREA, PDE, SRE and SRX also need the readiness of
+both trackers. The hold of that cycle means nothing is picked in it, and an empty bus means every
+scheduler command is on the bus two cycles or more before, so the trackers' readiness counts all of them.
+Both schedulers load the go in the next cycle, and the command is on both buses two cycles after the
+decision. The hold after PDX falls one cycle after its go, so the first scheduler pick meets PDX on its
+own bus and masks for tXP.
+
+The trackers count the unit's own commands only from the cycle after they are on the bus, so the unit
+spaces them itself. A count of cycles since the last go is compared with the parameter that the last
+command loads (tMRD after MRS, tPD after PDE, tXP after PDX, tXS after SRX, tRP after PREA). SRE has no
+entry, because SRX follows it only after the clock-change handshake, whose request waits for tCKESR by the
+same count. MRS and PDX follow only the unit's own commands, so this count alone decides them and they are
+exact: MRS after MRS by tMRD, MR0 after SRX by tXS, PDX after PDE by tPD. The release after MR7 and the
+clock-change request after SRE take effect a cycle after their decision, one cycle ahead of a command, and
+so wait for one more count.
+
+The request latency of the unit follows from this. A command is never decided in the cycle its
+predecessor is on the bus. PREA, PDE, SRE and SRX are decided on readiness for the next cycle but reach
+the bus a cycle later, so each can issue one cycle after the first cycle its timing allows, and SRE
+follows the drain's PREA by at least three cycles when a bank was open, because the tracker shows every
+bank closed only once it counts the PREA.
 
 Handshake
 ---------
@@ -79,5 +129,6 @@ Known limits
 ------------
 
 The drain has no timeout, so a switch relies on the PHY returning every issued read. An idle time of 0
-behaves as 1. The power-down decision still raises the hold in its own cycle, from the claim flags of both
-refresh engines, so that path runs from the refresh engines through this unit to the schedulers.
+behaves as 1. Power-down entry takes at least four cycles from the decision to PDE on the bus, and exit
+one cycle more than a scheduler command would, because every command of the unit is on the bus two
+cycles after its decision.

@@ -57,12 +57,20 @@ the claim mask, loads the wait counter with REFWAIT and raises an urgent REF req
 already idle. Otherwise it raises an opportunistic REF request only if the target is idle and a REF is
 permitted. A pending opportunistic request becomes a claim when the debt calls for one.
 
-The engine reads the scheduler's registered busy flags and raises the request a cycle later, so a unit
-that enters the queue in the deciding cycle, or while the request is pending, is missing from the flags
-it read. The scheduler then withholds the grant in that cycle, and the engine withdraws the request as soon
-as the busy flags show its bank (any bank for REFab) queued, then picks again from the idle candidates. A
-request that became a claim is never withdrawn for a queued bank. A withheld or withdrawn request changes
-neither the debt nor the round record, because both count only granted refreshes.
+The grant (``phc_sch_ref_grant``) comes from the scheduler's bus register. It is high in the cycle the
+command is on the bus, one cycle after the pick, and refers to the request shown in the cycle before.
+The request is still shown in the grant cycle, and the scheduler ignores it there. The engine updates its
+debt, round record and claim at the end of the grant cycle and raises its next request at the same edge,
+so a REF follows its PRE or PREA by at least two cycles and the same command is never requested twice.
+
+Since the pick is invisible to the engine until the grant, a request may change only at the end of a
+cycle in which the scheduler cannot have picked it. The engine reads the scheduler's registered busy flags
+and raises the request a cycle later, so a unit that enters the queue in the deciding cycle, or while the
+request is pending, is missing from the flags it read. The scheduler does not pick an opportunistic
+request whose bank the same busy flags show queued (any bank for REFab), and the engine withdraws it at
+the end of that cycle, then picks again from the idle candidates. A request that became a claim is never
+withdrawn for a queued bank. A withdrawn request changes neither the debt nor the round record, because
+both count only granted refreshes.
 
 While claimed, the wait counter runs down. When it expires the force mask is set, which stops column
 commands to the target in the same cycle it reaches the scheduler. A target that is open in the cycle the
@@ -70,9 +78,18 @@ force is decided gets an urgent PRE (PREA in all-bank mode) at the same edge as 
 scheduler can grant it in the first cycle without column commands. The tracker's precharge readiness of that
 cycle already counts a column command of the cycle before. With REFWAIT zero the claim and the force start
 together, and an open target gets the close request with them. A closed target gets an urgent REF. A
-request whose target changes state before the grant (a REF whose bank was opened, or a close whose bank the
-scheduler closed) is withdrawn and reissued. A granted close is followed by the REF request in the next
-cycle, and a granted REF ends the claim and updates the round record.
+request whose target changes state before the pick (a REF whose bank was opened, or a PRE whose bank the
+scheduler closed) is withdrawn and reissued. This relies on the tracker, whose REF readiness needs the
+target closed and whose PRE readiness needs the bank open, in the same cycle as the engine's bank state. A
+PREA is ready with every bank closed, so it is never withdrawn and is issued even when the scheduler has
+closed every bank first. A granted close is followed by the REF request in the next cycle, and a granted
+REF ends the claim and updates the round record.
+
+The bank state and readiness inputs count the bus up to the cycle before, so they show a command two
+cycles after its pick. An ACT picked in the cycle the engine decides a claim on a closed bank shows in the
+bank state only in the second cycle of the claim. The engine requests the REF first and replaces it with
+the close at the end of that second cycle, so the close can come one cycle after the first cycle its
+timing allows.
 
 Counter pulses go to the register file for each REFab, REFpb, refresh PRE or PREA, pull-in (a REF that
 leaves the debt below zero) and entry into continuous mode.
@@ -80,17 +97,24 @@ leaves the debt below zero) and entry into continuous mode.
 Meeting the debt bound
 ----------------------
 
-A claim starts at max(P − 1, 1) and lasts at most REFWAIT plus the close, tRP and the refresh spacing.
-Under the debt-bound constraints of the interface specification (Register constraints) this is shorter than half an interval, so
-at most one tick arrives during a claim and the debt stays at or below P. The claim is raised only when a
-REF is permitted, so it always ends in a REF.
+A claim starts at max(P − 1, 1) and lasts at most REFWAIT plus the close, max(tRP, 2), the refresh
+spacing and one cycle for the grant on the bus. tRP counts at least two cycles because the REF is
+requested only once its PRE is on the bus. During power-down the claim waits for PDX and tXP while
+REFWAIT runs, and no column command reaches the bank before PDX, so the longer of the two counts. Under
+the debt-bound constraints of the interface specification (Register constraints) this is shorter than
+half an interval, so at most one tick arrives during a claim and the debt stays at or below P. The claim
+is raised only when a REF is permitted, so it always ends in a REF.
 
 After a restart the debt is at most P − 1 when ``phc_fpu_ref_run`` rises, because a tick that would reach P
 is dropped while only ``phc_fpu_ref_exit`` is high. The first claim after the exit phase therefore starts
 no higher than any other and meets the same debt bound.
 
 The SymbiYosys harness of this unit states the debt bound and forced-close progress under the same
-constraints, at small table values. The exit phase is a free input there, limited to the sequence of the
+constraints, at small table values. Its scheduler picks a request whose readiness is met, never an
+opportunistic one with its bank queued and never in a grant cycle, and registers the pick into the grant
+of the next cycle. Its bank state shows a granted command from the cycle after the grant and an ACT two
+cycles after the pick. Its claim task also states that the request of a grant cycle is the one picked in
+the cycle before. The exit phase is a free input there, limited to the sequence of the
 power unit: it rises only with a restart while refresh is stopped, never overlaps ``phc_fpu_ref_run`` and
 ends in the cycle that input rises. Its length is left free. The refresh checker asserts the same sequence
 in simulation.
@@ -106,8 +130,8 @@ Known limits
 The tick is suppressed when the debt is at its largest representable value, which happens only when the
 register constraints are broken. Mode value 3 behaves as off.
 
-With REFWAIT zero, a claim whose target the scheduler activates in the deciding cycle sees the target
-closed and requests a REF, which is withdrawn in the first forced cycle. The close then comes one cycle
-after the column stop. Only a table with tRAS of one allows a PRE that early, because the ACT lies one
-cycle before the stop. Reading the scheduler's row pick in the deciding cycle would avoid this, at the
-cost of a combinational path from the scheduler into the engine.
+A claim whose target the scheduler activates in the deciding cycle requests a REF first, which is
+withdrawn in the second cycle of the claim, and the close comes one cycle after the first cycle its timing
+allows once REFWAIT has passed. Only idle-first order with every candidate queued, or fixed order, can
+pick such a bank, and only a tRAS of two or less makes the close late. Reading the scheduler's row pick
+would avoid this, at the cost of a combinational path from the scheduler into the engine.
