@@ -725,9 +725,10 @@ value from the active table and configuration, the terms are:
    * - miss_WR
      - close + max(tRP, tRC) + max(tRRD_L, tFAW) + tRCDWR
    * - claim
-     - REFWAIT + close + tRP + max(tRREFD, tRRD_S) + tRFCab in all-bank mode, tRFCpb otherwise
+     - REFWAIT + close + max(tRP, 2) + max(tRREFD, tRRD_S) + 1 + tRFCab in all-bank mode, tRFCpb
+       otherwise
    * - exit
-     - tPD + tXP + 4
+     - tPD + tXP + 5
    * - return
      - 8 × max(0, RL − 59)
 

@@ -10,7 +10,12 @@ Capture
 -------
 
 The scheduler pushes the slot of every RD or RDA into the pseudo-channel's issued-read FIFO (32 entries) in
-the pick cycle, and may pick a read only while ``phc_rrp_irf_ready`` shows room. Each returned beat is
+the cycle the command is on the bus, one cycle after its pick. The room flags are registered from the count
+after the cycle's push and pop, so the pick of cycle T sees neither the push of the read then on the bus
+nor its own. ``phc_rrp_irf_ready`` is high while at least two entries are free and
+``phc_rrp_irf_one_free`` while exactly one is free. The scheduler picks a read when the first is high, or
+the second is high and no read is on its bus, so the FIFO never overflows and a read waits for room exactly
+when the entries held and the one in flight fill it. Each returned beat is
 registered once and written into its half of the slot at the FIFO head, beat 0 into the low half. The
 second beat pops the FIFO and marks the slot complete. A beat that arrives with the FIFO empty is dropped
 and raises the orphan pulse.

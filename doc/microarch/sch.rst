@@ -37,9 +37,17 @@ comes from the other queue's column pick and ends at the summary register, so th
 registered state. Through the sending queue, ``phc_sch_q_head_issue`` is a path from the column inputs
 about as deep as ``phc_sch_q_col_valid`` and shorter than the paths to the column fields.
 
-An inserted entry takes its row-hit flag from the bank state after the commands of its own cycle, counting
-RDA and WRA as closing the bank and an ACT in the same cycle as opening it. Queued flags are updated one
-cycle after each row command, from the registered command, which is safe because tRCD is at least two.
+Queued flags and the tracker's bank state both describe the bank after the bus commands up to the cycle
+before. Each flag is updated in the cycle its row command or auto-precharge is on the bus, from the bus
+registers: an ACT sets the flags of its bank by row, and PRE, PREA, RDA, WRA, REFab, REFpb and SRE clear
+them. An ACT is on the bus one cycle after its pick, and its flags are set at the end of that cycle, so a
+column command can be picked in the next cycle, which tRCD of at least two allows.
+
+An inserted entry takes its flag from the same state: the tracker's bank state and open row, changed by
+the bus commands of its own cycle (an ACT on the bus sets it by row, a closing command clears it). The pick
+of the insert cycle reaches the new entry through the update of the next cycle, like every queued entry,
+and the masks below keep the pick of that cycle off the bank.
+
 On insert, the unit is compared with every write queue entry and linked to the youngest match, unless that
 write issues in the same cycle. A link clears when its write issues.
 
@@ -47,8 +55,10 @@ Pick
 ----
 
 In cycle T the pick uses registered state only: the queues, the tracker readiness, the refresh request and
-claims, and per-bank hit summaries computed in the previous cycle. The winning commands go to the tracker in
-cycle T and to the PHY registers, so they reach the bus at T + 1.
+claims, the per-bank hit summaries computed in the previous cycle, and the scheduler's own bus registers.
+The winning commands are registered onto the PHY buses and are on the bus at T + 1. The bus registers are
+the only issued command. The tracker, the refresh engine and the frequency and power unit take the command
+from them, and nothing outside the scheduler sees the pick itself.
 
 * Column. Within the current batch, the oldest entry that is a row hit, has no open link, is not on a
   force-closed or refresh-precharged bank and whose bank, bank group and channel timing allow it. Entries in
@@ -58,11 +68,11 @@ cycle T and to the PHY registers, so they reach the bus at T + 1.
   oldest entry whose bank is open to another row with no queued hit. Entries of the other queue may be
   activated when no entry of the batch needs a row command.
 * Row arbitration, highest first. The frequency and power unit, urgent refresh, the scheduler, then
-  opportunistic refresh. A refresh request is granted only when the tracker allows it in that cycle. An
-  opportunistic request is also withheld while its bank, or any bank for REFab, holds a queued unit in the
-  registered busy flags of that cycle (``phc_sch_bank_busy_q``). The refresh engine decides from the
-  flags of the cycle before the request, and does not check a pending request again, so a unit queued
-  after the decision is seen only here.
+  opportunistic refresh. A refresh request is granted only when the tracker and the masks allow it in that
+  cycle. An opportunistic request is also withheld while its bank, or any bank for REFab, holds a queued
+  unit in the registered busy flags of that cycle (``phc_sch_bank_busy_q``). The refresh engine decides
+  from the flags of the cycle before the request, and does not check a pending request again, so a unit
+  queued after the decision is seen only here.
 
 Once the head of the current queue has waited at least the age cap, younger entries may not take a column
 command to its bank, and its PRE waits only for older hits in the other queue.
@@ -97,6 +107,74 @@ which instead turns after its minimum. The switch decision reads only registered
 registered flag, and the flag is set from the queue's own column pick, so the pick gains no path. A column
 to the promoted head's bank is the head's, because younger entries of that bank are masked.
 
+Bus masks
+~~~~~~~~~
+
+The tracker's readiness in cycle T counts the bus commands up to T − 1 and says whether a command may be on
+the bus at T + 1. The command on the bus in T is covered by masks formed from the bus registers and from
+registered flags of the active table, one per parameter, set when the parameter exceeds one cycle
+(``phc_sch_*_long_q``). A parameter of one allows the next command in the cycle after, so its mask is off,
+and from T + 1 on the tracker counts the command, which keeps every spacing exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - On the bus in T
+     - Masked in the pick of T
+   * - ACT to bank b
+     - ACT, PRE, REFpb and columns to b, and REFab. ACT in the same group when tRRD_L > 1 and in other
+       groups when tRRD_S > 1. REFpb to other banks when tRRD_S > 1. PREA when tRAS > 1. Every ACT when
+       ``phc_btt_faw_next`` is high.
+   * - PRE to b, or PREA
+     - PRE, PREA and columns to b (every bank for PREA). ACT and REFpb to b, and REFab, when tRP > 1.
+   * - RD or WR to b
+     - RD in the same group when tCCD_L > 1, in other groups when tCCD_S > 1, and likewise WR after WR.
+       WR after RD when tRTW > 1. RD after WR always, because WL + 2 + tWTR_S is at least 4. PRE to b and
+       PREA after RD when tRTP > 1, and after WR always.
+   * - RDA or WRA to b
+     - As RD or WR, and PRE, PREA, ACT, REFpb and columns to b, and REFab.
+   * - REFab
+     - ACT, REFab and REFpb when tRFCab > 1.
+   * - REFpb to b
+     - ACT and REFpb to b, and REFab, when tRFCpb > 1. ACT and REFpb to other banks when tRREFD > 1.
+   * - MRS, PDX, SRX
+     - Every command when tMRD, tXP or tXS exceeds one.
+
+The bank-state rows apply whatever the table, because the tracker still shows the bank as it was before
+the bus command. tRCD, tRAS to PRE and tRC need no mask of their own, because an ACT on the bus already
+masks the column, the PRE and the ACT to its bank. tCKESR, tPD, RL + 2 and WL + 2 + tWR to PDE and SRE
+separate commands of the frequency and power unit only, which spaces them itself, and the schedulers pick
+nothing while it holds them.
+
+With tRP of one, an ACT to a bank may follow the PRE or PREA on the bus in the next cycle, but the tracker
+still shows the bank open. The tracker's ``phc_btt_act_after_pre_ok`` gives, per bank, every other ACT rule
+for that cycle, and the scheduler takes it in place of ``phc_btt_act_ok`` for a bank that its bus is
+precharging.
+
+A refresh or power command cannot follow its predecessor in the next cycle when the predecessor's
+parameter is one, because its unit learns of the predecessor only from the bus. That latency belongs to the
+requesting unit.
+
+Registered outputs
+~~~~~~~~~~~~~~~~~~
+
+Every output to another unit comes from a flop. ``phc_sch_ref_grant`` is high in the cycle the refresh
+engine's command is on the bus, and a refresh request seen in that cycle is ignored, because the engine
+updates only at the end of it. ``phc_sch_bus_active`` is high when the bus holds a row or column command
+of this scheduler, refresh commands included, and low when it is empty or holds a command of the frequency
+and power unit. ``phc_sch_irf_push`` and ``phc_sch_irf_slot`` are high with the RD or RDA on the bus.
+
+The push reaches the issued-read FIFO a cycle after the pick, so a read picked in T is pushed in T + 1 and
+the FIFO's registered room does not yet count the read on the bus in T. ``phc_rrp_irf_ready`` is therefore
+high only while two entries are free, and ``phc_rrp_irf_one_free`` while exactly one is. A read is picked
+when ``phc_rrp_irf_ready`` is high, or ``phc_rrp_irf_one_free`` is high and no read is on the bus, which
+is exactly the room that the entries held and in flight leave.
+
+While ``phc_fpu_sch_hold`` is high, nothing is picked. When ``phc_fpu_row_valid`` is high, both schedulers
+load the frequency and power unit's command into the row bus registers with bank fields zero, and pick no
+column in that cycle.
+
 Write data
 ----------
 
@@ -113,9 +191,18 @@ between would belong to the next write, whose beat 0 then takes that cycle.
 Single-cycle loops
 ------------------
 
-The pick, the tracker load and the tracker's registered readiness form the critical loop. To keep it short,
-the per-bank "any hit" and "second hit" summaries and the promoted head's age flag are registered a cycle
-ahead, and flag updates after an ACT come from the registered command.
+The critical paths run from the tracker's readiness registers and the bus registers through the masks and
+the pick to the bus registers, and from the bus registers through the tracker's counters to its readiness
+registers. The masks decode only the bus registers and the table flags, in parallel with the queues'
+search. The per-bank "any hit" and "second hit" summaries and the promoted head's age flag are registered
+a cycle ahead, and flag updates come from the bus registers.
+
+The "second hit" summary that decides auto-precharge is registered at the end of the ACT's bus cycle from
+the flags as that ACT updates them, so it counts every queued hit of the row at the first column command,
+also with tRCD of two. An entry inserted in the ACT's bus cycle counts through its insert flag. Only an
+entry inserted in the cycle of the column pick itself is missed, in which case the column auto-precharges
+and the new entry waits for another ACT. The bound checker asserts that an RDA or WRA is picked only when
+its entry is the bank's last queued hit.
 
 Formal proof
 ------------
@@ -160,5 +247,5 @@ arrive together. The front end alternates between its read and write paths to ke
 
 A held AXI R channel does not stop queued reads, because each owns its reorder-buffer slot and leaves the
 issued-read FIFO once its data is captured. Reads stop only at slot allocation in the front end, so writes
-go on being scheduled. The FIFO can be full only with RL of 60 or more, for at most RL − 59 cycles, and a
-read that waits for room counts as able to progress (Interface specification, Scheduling).
+go on being scheduled. A read waits for room only with RL of 60 or more, for at most RL − 59 cycles, and
+a read that waits for room counts as able to progress (Interface specification, Scheduling).

@@ -637,12 +637,12 @@ module phc_sch_chk (
     phc_chk_miss_rd = phc_chk_close + phc_chk_open + phc_chk_field(PHC_T_RCDRD_LSB, PHC_T_RCDRD_W);
     phc_chk_miss_wr = phc_chk_close + phc_chk_open + phc_chk_field(PHC_T_RCDWR_LSB, PHC_T_RCDWR_W);
     phc_chk_claim = phc_chk_field(PHC_T_REFWAIT_LSB, PHC_T_REFWAIT_W) + phc_chk_close +
-        phc_chk_field(PHC_T_RP_LSB, PHC_T_RP_W) + phc_chk_max(
+        phc_chk_max(phc_chk_field(PHC_T_RP_LSB, PHC_T_RP_W), 2) + 1 + phc_chk_max(
         phc_chk_field(PHC_T_RREFD_LSB, PHC_T_RREFD_W), phc_chk_field(PHC_T_RRDS_LSB, PHC_T_RRDS_W))
         + ((phc_fpu_cfg[PHC_C_REF_MODE_LSB+:PHC_C_REF_MODE_W] == PHC_REF_ALL_BANK) ? phc_chk_field(
            PHC_T_RFCAB_LSB, PHC_T_RFCAB_W) : phc_chk_field(PHC_T_RFCPB_LSB, PHC_T_RFCPB_W));
     phc_chk_pd_exit = phc_chk_field(PHC_T_PD_LSB, PHC_T_PD_W) +
-        phc_chk_field(PHC_T_XP_LSB, PHC_T_XP_W) + 4;
+        phc_chk_field(PHC_T_XP_LSB, PHC_T_XP_W) + 5;
     phc_chk_return = 8 * phc_chk_max(phc_chk_field(PHC_T_RL_LSB, PHC_T_RL_W) - 59, 0);
     phc_chk_batches = (phc_chk_min_batch + 1) * (phc_chk_miss_rd + phc_chk_miss_wr) +
         phc_chk_field(PHC_T_RTW_LSB, PHC_T_RTW_W) + phc_chk_wl + 2 +

@@ -29,7 +29,10 @@ module phc_sch_cov (
     input logic row_from_queue,
     input logic row_is_act,
     input logic [3:0] row_bank,
-    input logic [15:0] any_hit
+    input logic [15:0] any_hit,
+    input logic act_after_pre,
+    input logic read_last_entry,
+    input logic request_in_grant
 );
 
   typedef enum int {
@@ -52,7 +55,10 @@ module phc_sch_cov (
     PROMOTED_READ_PRE,
     PROMOTED_WRITE_PRE,
     READ_QUEUE_FULL,
-    WRITE_QUEUE_FULL
+    WRITE_QUEUE_FULL,
+    ACT_AFTER_PRE,
+    READ_LAST_ENTRY,
+    REQUEST_IN_GRANT
   } event_t;
 
   // every condition that holds when the batch switches
@@ -81,6 +87,9 @@ module phc_sch_cov (
       bins promoted_write_pre = {PROMOTED_WRITE_PRE};
       bins read_queue_full = {READ_QUEUE_FULL};
       bins write_queue_full = {WRITE_QUEUE_FULL};
+      bins act_after_pre = {ACT_AFTER_PRE};
+      bins read_last_entry = {READ_LAST_ENTRY};
+      bins request_in_grant = {REQUEST_IN_GRANT};
     }
   endgroup
 
@@ -129,6 +138,9 @@ module phc_sch_cov (
         cov_sch_issue.sample(PROMOTED_WRITE_PRE);
       if (read_full && !read_full_q) cov_sch_issue.sample(READ_QUEUE_FULL);
       if (write_full && !write_full_q) cov_sch_issue.sample(WRITE_QUEUE_FULL);
+      if (act_after_pre) cov_sch_issue.sample(ACT_AFTER_PRE);
+      if (read_last_entry) cov_sch_issue.sample(READ_LAST_ENTRY);
+      if (request_in_grant) cov_sch_issue.sample(REQUEST_IN_GRANT);
     end
   end
 
@@ -165,5 +177,10 @@ bind phc_sch phc_sch_cov u_phc_sch_cov (
     .row_from_queue   (phc_sch_sel_sched && phc_sch_cur_row_valid),
     .row_is_act       (phc_sch_sched_act),
     .row_bank         (phc_sch_sched_bank),
-    .any_hit          (phc_sch_any_hit_q)
+    .any_hit          (phc_sch_any_hit_q),
+    .act_after_pre    (phc_sch_sel_sched && phc_sch_sched_act &&
+                       phc_sch_act_after_pre[phc_sch_sched_bank] &&
+                       !phc_btt_act_ok[phc_sch_sched_bank]),
+    .read_last_entry  (phc_sch_rq_col_valid && !phc_rrp_irf_ready),
+    .request_in_grant (phc_ref_req_valid && phc_sch_ref_grant_q)
 );

@@ -50,8 +50,8 @@
     soak_traced++;
     $display(
         "[%0d] %0t point %0d hot %0d state %0d hold %0d | pc0 claim %h age %0d bound %0d debt %0d row %0d | pc1 claim %h age %0d bound %0d debt %0d row %0d",
-        cycle_count, $time, point, temp_hot, u_dut.u_fpu.u_phc_fpu_chk.phc_fpu_state,
-        u_dut.u_fpu.u_phc_fpu_chk.phc_fpu_sch_hold, u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_ref_claim,
+        cycle_count, $time, point, temp_hot, u_dut.u_phc_fpu_chk.phc_fpu_state,
+        u_dut.u_phc_fpu_chk.phc_fpu_sch_hold, u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_ref_claim,
         u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_chk_claim_age_q,
         u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_chk_bound,
         u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_chk_debt, row0,
