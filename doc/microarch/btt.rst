@@ -52,9 +52,10 @@ meets its PRE rules, and a pending auto-precharge may meet PREA only in the cycl
 tRRD_L binds the other banks of a group only. The bank activated last is exempt, because any earlier ACT
 to another bank of the group already held it off by tRRD_L.
 
-The longest path runs from the row command type on the bus through the per-bank decode, the bank's next
-state and the AND of all 16 banks to the REFab, MRS and SRE readiness flops. A mapping to two-input gates
-gives it a depth of 16.
+The inputs arrive late, because the bus registers sit in the scheduler. The longest path from them runs
+from the row command type through the per-bank decode, the bank's next state and the AND of all 16 banks
+to the REFab, MRS and SRE readiness flops. It is 16 levels deep in two-input gates and 7 cells deep in an
+ASAP7 mapping.
 
 Readiness outputs
 -----------------
