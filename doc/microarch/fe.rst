@@ -64,6 +64,10 @@ never enters a queue. A DECERR write beat is accepted and dropped. When ``phc_fp
 AR, AW or W handshake is accepted and the generators do not step, and ``phc_fe_quiet`` reports once no unit
 remains between acceptance and emission.
 
+The flags to the frequency and power unit (``phc_fe_quiet``, ``phc_fe_busy`` and ``phc_fe_port_valid``)
+come from registers. ``phc_fe_port_valid`` is the OR of AWVALID, WVALID and ARVALID of the cycle before, so
+a valid at the port reaches the power unit's idle condition one cycle later than the port.
+
 Formal proof
 ------------
 

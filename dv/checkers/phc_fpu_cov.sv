@@ -9,6 +9,12 @@ module phc_fpu_cov (
     input logic phc_fpu_debt1_paid,
     input logic phc_fpu_pd_leave,
     input logic phc_fpu_go,
+    input logic phc_fpu_want,
+    input logic phc_fpu_spaced,
+    input logic phc_fpu_hold_q,
+    input logic [3:0] phc_fpu_want_type,
+    input logic [9:0] phc_fpu_since_q,
+    input logic [1:0] phc_sch_bus_active,
     input logic phc_fe_port_valid,
     input logic phc_fe_busy,
     input logic [1:0] phc_sch_empty,
@@ -58,7 +64,30 @@ module phc_fpu_cov (
     }
   endgroup
 
+  // go one or two cycles after the last go, and a go held off by a scheduler command on a bus
+  covergroup cg_fpu_go with function sample (int kind);
+    cp_kind: coverpoint kind {
+      bins mrs_next_cycle = {1};
+      bins mrs_second_cycle = {2};
+      bins pdx_next_cycle = {5};
+      bins pde_second_cycle = {10};
+      bins pde_bus_busy = {11};
+      bins prea_bus_busy = {15};
+    }
+  endgroup
+
+  function automatic int go_kind(logic [3:0] row_type);
+    case (row_type)
+      4'd5: return 0;
+      4'd7: return 4;
+      4'd6: return 8;
+      4'd2: return 12;
+      default: return 16;
+    endcase
+  endfunction
+
   cg_fpu_reset cov_fpu_reset = new;
+  cg_fpu_go cov_fpu_go = new;
   cg_fpu_switch cov_fpu_switch = new;
   cg_fpu_power cov_fpu_power = new;
 
@@ -90,6 +119,10 @@ module phc_fpu_cov (
         else if (debt_q) cov_fpu_power.sample(4);
       end
       leave_seen = (phc_fpu_state_q == STATE_PD) && phc_fpu_pd_leave;
+      if (phc_fpu_go && phc_fpu_since_q <= 10'd2)
+        cov_fpu_go.sample(go_kind(phc_fpu_want_type) + int'(phc_fpu_since_q));
+      if (phc_fpu_want && phc_fpu_spaced && phc_fpu_hold_q && phc_sch_bus_active != 2'b00)
+        cov_fpu_go.sample(go_kind(phc_fpu_want_type) + 3);
       port_q = phc_fe_port_valid;
       front_end_q = phc_fe_busy || !(&phc_sch_empty) || !(&phc_rrp_irf_empty);
       debt_q = !(phc_fpu_debt0_paid && phc_fpu_debt1_paid);
@@ -108,7 +141,13 @@ bind phc_fpu phc_fpu_cov u_phc_fpu_cov (
     .phc_fpu_debt0_paid      (phc_fpu_debt0_paid),
     .phc_fpu_debt1_paid      (phc_fpu_debt1_paid),
     .phc_fpu_pd_leave        (phc_fpu_pd_leave),
-    .phc_fpu_go           (phc_fpu_go),
+    .phc_fpu_go              (phc_fpu_go),
+    .phc_fpu_want            (phc_fpu_want),
+    .phc_fpu_spaced          (phc_fpu_spaced),
+    .phc_fpu_hold_q          (phc_fpu_hold_q),
+    .phc_fpu_want_type       (phc_fpu_want_type),
+    .phc_fpu_since_q         (phc_fpu_since_q),
+    .phc_sch_bus_active      (phc_sch_bus_active),
     .phc_fe_port_valid       (phc_fe_port_valid),
     .phc_fe_busy             (phc_fe_busy),
     .phc_sch_empty           (phc_sch_empty),
