@@ -322,8 +322,8 @@ module phc_sch_chk (
       !(phc_sch_col_win && phc_chk_col_bank == phc_chk_bus_row_bank));
   a_bank_after_close :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_chk_bus_prea || phc_chk_bus_pre || phc_chk_bus_ap |-> !phc_chk_pick_prea &&
-      !(phc_chk_pick_pre && (phc_chk_bus_prea ||
+    phc_chk_bus_prea || phc_chk_bus_pre || phc_chk_bus_ap |->
+      !(phc_chk_pick_prea && phc_chk_bus_prea) && !(phc_chk_pick_pre && (phc_chk_bus_prea ||
         (phc_chk_bus_pre && phc_chk_row_bank == phc_chk_bus_row_bank) ||
         (phc_chk_bus_ap && phc_chk_row_bank == phc_chk_bus_col_bank))));
   a_bank_after_ap :
@@ -332,9 +332,12 @@ module phc_sch_chk (
       !((phc_chk_pick_act || phc_chk_pick_refpb) && phc_chk_row_bank == phc_chk_bus_col_bank));
   a_pre_after_col :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (phc_chk_pick_pre && phc_phy_col_valid && phc_chk_bus_col_bank == phc_chk_row_bank) ||
-      (phc_chk_pick_prea && phc_phy_col_valid) |->
+    phc_chk_pick_pre && phc_phy_col_valid && phc_chk_bus_col_bank == phc_chk_row_bank |->
       phc_chk_bus_rd && !phc_chk_bus_ap && phc_chk_field(PHC_T_RTP_LSB, PHC_T_RTP_W) <= 1);
+  a_prea_after_col :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_pick_prea && phc_phy_col_valid |->
+      phc_chk_bus_rd && phc_chk_field(PHC_T_RTP_LSB, PHC_T_RTP_W) <= 1);
   a_prea_after_act :
   assert property (@(posedge clk) disable iff (!rst_n)
     phc_chk_pick_prea && phc_chk_bus_act |-> phc_chk_field(PHC_T_RAS_LSB, PHC_T_RAS_W) <= 1);

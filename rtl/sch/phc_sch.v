@@ -383,9 +383,10 @@ module phc_sch (
       phc_sch_bus_act_bank | phc_sch_bus_closing |
       ({PHC_NUM_BANK{phc_sch_bus_wr || (phc_sch_bus_rd && phc_sch_rtp_long_q)}} &
        phc_sch_bus_col_hot);
+  // PREA needs no open bank, so a PRE on the bus does not mask it. After an RDA with tRTP of one,
+  // the tracker's tRAS readiness places the PREA exactly in the cycle the auto-precharge fires.
   wire phc_sch_prea_mask = phc_sch_bus_stop || (phc_sch_bus_act && phc_sch_ras_long_q) ||
-      phc_sch_bus_pre || phc_sch_bus_prea || phc_sch_bus_ap || phc_sch_bus_wr ||
-      (phc_sch_bus_rd && phc_sch_rtp_long_q);
+      phc_sch_bus_prea || phc_sch_bus_wr || (phc_sch_bus_rd && phc_sch_rtp_long_q);
   wire [PHC_NUM_BANK-1:0] phc_sch_col_mask = {PHC_NUM_BANK{phc_sch_bus_stop}} |
       phc_sch_bus_act_bank | phc_sch_bus_closing;
   wire [PHC_NUM_BANK-1:0] phc_sch_rd_mask = phc_sch_col_mask | {PHC_NUM_BANK{phc_sch_bus_wr}} |
