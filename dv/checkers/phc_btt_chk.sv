@@ -10,6 +10,11 @@ module phc_btt_chk (
     input logic [ 1:0] phc_phy_col_bg,
     input logic [ 1:0] phc_phy_col_ba,
     input logic        phc_btt_one_rp_q,
+    input logic [ 7:0] phc_btt_t_mrd,
+    input logic [ 7:0] phc_btt_t_xp,
+    input logic [ 9:0] phc_btt_t_xs,
+    input logic [ 7:0] phc_btt_t_pd,
+    input logic [ 7:0] phc_btt_t_ckesr,
     input logic [15:0] phc_btt_act_ok,
     input logic [15:0] phc_btt_pre_ok,
     input logic [15:0] phc_btt_rd_ok,
@@ -36,6 +41,8 @@ module phc_btt_chk (
   logic        col_is_rd;
   logic        col_is_wr;
   logic        act_after_pre;
+  logic        own_next;
+  logic        prev_own_next;
 
   logic        prev_act;
   logic        prev_pre;
@@ -57,13 +64,20 @@ module phc_btt_chk (
   logic        prev_srx_ok;
   logic        prev_faw_next;
 
-  assign row_bank    = {phc_phy_row_bg, phc_phy_row_ba};
-  assign col_bank    = {phc_phy_col_bg, phc_phy_col_ba};
-  assign col_is_rd   = (phc_phy_col_type == PHC_COL_RD) || (phc_phy_col_type == PHC_COL_RDA);
-  assign col_is_wr   = (phc_phy_col_type == PHC_COL_WR) || (phc_phy_col_type == PHC_COL_WRA);
-  assign row_is_act  = phc_phy_row_valid && (phc_phy_row_type == PHC_ROW_ACT);
-  assign row_is_pre  = phc_phy_row_valid && (phc_phy_row_type == PHC_ROW_PRE);
+  assign row_bank = {phc_phy_row_bg, phc_phy_row_ba};
+  assign col_bank = {phc_phy_col_bg, phc_phy_col_ba};
+  assign col_is_rd = (phc_phy_col_type == PHC_COL_RD) || (phc_phy_col_type == PHC_COL_RDA);
+  assign col_is_wr = (phc_phy_col_type == PHC_COL_WR) || (phc_phy_col_type == PHC_COL_WRA);
+  assign row_is_act = phc_phy_row_valid && (phc_phy_row_type == PHC_ROW_ACT);
+  assign row_is_pre = phc_phy_row_valid && (phc_phy_row_type == PHC_ROW_PRE);
   assign row_is_prea = phc_phy_row_valid && (phc_phy_row_type == PHC_ROW_PREA);
+  // a channel command whose successor the frequency and power unit may issue in the next cycle
+  assign own_next = phc_phy_row_valid &&
+      ((phc_phy_row_type == PHC_ROW_MRS && phc_btt_t_mrd == 8'd1) ||
+       (phc_phy_row_type == PHC_ROW_PDE && phc_btt_t_pd == 8'd1) ||
+       (phc_phy_row_type == PHC_ROW_PDX && phc_btt_t_xp == 8'd1) ||
+       (phc_phy_row_type == PHC_ROW_SRE && phc_btt_t_ckesr == 8'd1) ||
+       (phc_phy_row_type == PHC_ROW_SRX && phc_btt_t_xs == 10'd1));
 
   // bus and readiness of the cycle before
   always_ff @(posedge clk) begin
@@ -86,10 +100,13 @@ module phc_btt_chk (
     prev_sre_ok <= phc_btt_sre_ok;
     prev_srx_ok <= phc_btt_srx_ok;
     prev_faw_next <= phc_btt_faw_next;
+    prev_own_next <= own_next;
   end
 
-  // the readiness of the cycle before allows every command on the bus, except an ACT right after a
-  // PRE or PREA of its bank with tRP of 1, which that readiness could not count
+  // The readiness of the cycle before allows every command on the bus, except where the command
+  // before changed the state that readiness assumed: an ACT right after a PRE or PREA of its bank with
+  // tRP of 1, and a channel command right after one of the frequency and power unit's own whose
+  // parameter is 1 (MRS after SRX, PDX after PDE), which that unit spaces itself.
   assign act_after_pre = prev_one_rp && (prev_prea || (prev_pre && prev_bank == row_bank)) &&
       prev_act_after_pre_ok[row_bank];
 
@@ -102,25 +119,25 @@ module phc_btt_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_REFPB) |-> prev_refpb_ok[row_bank]);
   a_prea :
-  assert property (@(posedge clk) disable iff (!rst_n) row_is_prea |-> prev_prea_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) row_is_prea |-> prev_prea_ok || prev_own_next);
   a_refab :
   assert property (@(posedge clk) disable iff (!rst_n)
       (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_REFAB) |-> prev_refab_ok);
   a_mrs :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_MRS) |-> prev_mrs_ok);
+      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_MRS) |-> prev_mrs_ok || prev_own_next);
   a_pde :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PDE) |-> prev_pde_ok);
+      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PDE) |-> prev_pde_ok || prev_own_next);
   a_pdx :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PDX) |-> prev_pdx_ok);
+      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PDX) |-> prev_pdx_ok || prev_own_next);
   a_sre :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_SRE) |-> prev_sre_ok);
+      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_SRE) |-> prev_sre_ok || prev_own_next);
   a_srx :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_SRX) |-> prev_srx_ok);
+      (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_SRX) |-> prev_srx_ok || prev_own_next);
   a_row_type :
   assert property (@(posedge clk) disable iff (!rst_n)
       phc_phy_row_valid |-> (phc_phy_row_type <= PHC_ROW_SRX));
@@ -161,6 +178,11 @@ bind phc_btt phc_btt_chk u_phc_btt_chk (
     .phc_phy_col_bg(phc_phy_col_bg),
     .phc_phy_col_ba(phc_phy_col_ba),
     .phc_btt_one_rp_q(phc_btt_one_rp_q),
+    .phc_btt_t_mrd(phc_btt_t_mrd),
+    .phc_btt_t_xp(phc_btt_t_xp),
+    .phc_btt_t_xs(phc_btt_t_xs),
+    .phc_btt_t_pd(phc_btt_t_pd),
+    .phc_btt_t_ckesr(phc_btt_t_ckesr),
     .phc_btt_act_ok(phc_btt_act_ok),
     .phc_btt_pre_ok(phc_btt_pre_ok),
     .phc_btt_rd_ok(phc_btt_rd_ok),

@@ -302,6 +302,7 @@ module phc_btt_tb;
   btt_model model;
   btt_model bus_empty;
   int closed_now;
+  bit power_now;
   longint cyc;
   int passed;
   int failed;
@@ -478,6 +479,7 @@ module phc_btt_tb;
     if (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PREA) closed_now = 16;
     if (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PRE)
       closed_now = int'({phc_phy_row_bg, phc_phy_row_ba});
+    power_now = phc_phy_row_valid && phc_phy_row_type >= PHC_ROW_MRS;
     if (phc_phy_row_valid) begin
       model.apply_row(kind_e'(row_kind(phc_phy_row_type)), int'({phc_phy_row_bg, phc_phy_row_ba}),
                       int'(phc_phy_row_addr), cyc);
@@ -554,10 +556,12 @@ module phc_btt_tb;
 
   // a command goes out only where the readiness of the cycle before could allow it, as in the block
   // (the rules also allow an ACT right after PDX with tXP of 1, but its unit learns of the PDX only
-  // from the bus), and the ACT right after a precharge of its bank is the one exception
+  // from the bus), except an ACT right after a precharge of its bank and a channel command right
+  // after MRS, PDE, PDX, SRE or SRX, which the frequency and power unit spaces itself
   function automatic bit legal_now(kind_e k, int b);
     if (!model.legal(k, b, cyc)) return 0;
     if (bus_empty.legal(k, b, cyc)) return 1;
+    if (power_now && (k == K_PREA || k >= K_MRS)) return 1;
     return k == K_ACT && (closed_now == b || closed_now == 16);
   endfunction
 
@@ -926,6 +930,7 @@ module phc_btt_tb;
     model = new();
     bus_empty = new();
     closed_now = -1;
+    power_now = 0;
     model.clear();
     cyc = 0;
     passed = 0;
