@@ -594,7 +594,8 @@ Timing rules
 
 Every parameter comes from the active table and counts controller cycles. A rule "A to B, t" means that
 B appears on the PHY bus of the same pseudo-channel at least t cycles after A. No command is issued a cycle
-early, and the tracker permits each command from exactly the first cycle the rules allow.
+early. A scheduler command is issued from exactly the first cycle the rules allow when nothing else holds
+it, and the refresh engine and the frequency and power unit add the request latencies stated with them.
 
 .. list-table::
    :header-rows: 1
