@@ -36,7 +36,7 @@ module phc_dev_model #(
   // so its write beat 0 is sampled WL edges later and its read beat 0 is driven RL-1 edges
   // later, which puts it on the bus exactly RL cycles after the command.
 
-  localparam int NEVER = -(1 << 28);
+  localparam int NEVER = NEVER_CYCLE;
 
   typedef enum int {
     POWER_ACTIVE,
@@ -127,6 +127,21 @@ module phc_dev_model #(
   int hot_run[NUM_BANKS];
   int last_rise = NEVER;
   bit gap_flagged[NUM_BANKS];
+
+  // command log for the spacing tests, each command stamped with the earliest cycle its rules allow
+  bit command_log_on = 1'b0;
+  dev_command_t command_log[$];
+  int earliest;
+  string earliest_rule;
+
+  // REF count against the ticks since the last load, checked only when a test turns it on
+  // A tick comes every N - 1 cycles from the load, (N - 1) >> 1 while hot, and each edge of the
+  // flag is allowed one more. The count starts two cycles ahead to cover the phase of the first
+  // tick, so a REF beyond ticks plus the pull-in bound is one that paid a debt twice.
+  bit ref_count_on = 1'b0;
+  real tick_credit = 0.0;
+  int refs_since_load = 0;
+  int unsigned ref_count_checked = 0;
 
   // counters for the tests
   int unsigned errors = 0;
@@ -224,6 +239,10 @@ module phc_dev_model #(
   function automatic void need(string rule, string command, int b, int since, int spacing,
                                string after, int other = -1);
     if (cycle - since == spacing) cov_spacing_exact.sample(spacing_index(rule));
+    if (since != NEVER && since + spacing > earliest) begin
+      earliest = since + spacing;
+      earliest_rule = rule;
+    end
     if (cycle - since < spacing)
       fail(rule, $sformatf(
            "%s%s is %0d cycles after %s%s, needs %0d",
@@ -365,6 +384,40 @@ module phc_dev_model #(
     end
   endfunction
 
+  function automatic void count_ticks(bit rise, bit fall);
+    int full;
+    int half;
+    if (!refresh_checked()) return;
+    full = (refresh_mode == REF_PER_BANK ? tbl.refi_pb : tbl.refi_ab) - 1;
+    half = full >> 1;
+    if (full < 1) full = 1;
+    if (half < 1) half = 1;
+    tick_credit += (temp_hot === 1'b1) ? 1.0 / real'(half) : 1.0 / real'(full);
+    if (rise || fall) tick_credit += 1.0;
+  endfunction
+
+  function automatic void count_ref(logic [3:0] t);
+    int allowed;
+    if (!refresh_checked()) return;
+    if (!((t == PHC_ROW_REFPB && refresh_mode == REF_PER_BANK) ||
+          (t == PHC_ROW_REFAB && refresh_mode == REF_ALL_BANK)))
+      return;
+    refs_since_load++;
+    if (!ref_count_on) return;
+    ref_count_checked++;
+    allowed = int'($floor(tick_credit)) + pull_in;
+    if (refs_since_load > allowed)
+      fail("refresh count", $sformatf(
+           "%s is REF %0d since the load, the ticks so far and pull-in bound %0d allow %0d",
+           row_name(
+               t
+           ),
+           refs_since_load,
+           pull_in,
+           allowed
+           ));
+  endfunction
+
   // The grant is the configuration load, so a table or REF_CTRL write after it waits for the
   // next handshake. An SRX with no grant since SRE is reported, and the model then goes on with
   // the register image at SRX.
@@ -389,6 +442,9 @@ module phc_dev_model #(
     grant_seen = 1'b0;
     exit_mr_next = 0;
     for (int b = 0; b < NUM_BANKS; b++) restart_window(b);
+    refs_since_load = 0;
+    tick_credit = 2.0 / real'(((refresh_mode == REF_PER_BANK ? tbl.refi_pb : tbl.refi_ab) > 1) ?
+                              (refresh_mode == REF_PER_BANK ? tbl.refi_pb : tbl.refi_ab) - 1 : 1);
   endfunction
 
   function automatic void clear_device();
@@ -730,11 +786,13 @@ module phc_dev_model #(
         t_refpb[b] = cycle;
         refpb_count[b]++;
         refreshed(b);
+        count_ref(t);
       end
 
       PHC_ROW_REFAB: begin
         t_refab = cycle;
         for (int c = 0; c < NUM_BANKS; c++) refreshed(c);
+        count_ref(t);
       end
 
       PHC_ROW_MRS: begin
@@ -945,6 +1003,7 @@ module phc_dev_model #(
       end
 
       track_refresh(dt);
+      count_ticks((temp_hot === 1'b1) && !hot_q, (temp_hot !== 1'b1) && hot_q);
       hot_q = (temp_hot === 1'b1);
 
       take_write_data();
@@ -1004,8 +1063,20 @@ module phc_dev_model #(
                )
                ));
       end
-      if (col_on) check_col(col_type, col_bank);
-      if (row_on) check_row(row_type, row_bank, row_addr);
+      if (col_on) begin
+        earliest = NEVER;
+        earliest_rule = "";
+        check_col(col_type, col_bank);
+        if (command_log_on)
+          command_log.push_back('{cycle, 1'b0, int'(col_type), col_bank, earliest, earliest_rule});
+      end
+      if (row_on) begin
+        earliest = NEVER;
+        earliest_rule = "";
+        check_row(row_type, row_bank, row_addr);
+        if (command_log_on)
+          command_log.push_back('{cycle, 1'b1, int'(row_type), row_bank, earliest, earliest_rule});
+      end
       if (col_on) apply_col(col_type, col_bank, col_addr);
       if (row_on) apply_row(row_type, row_bank, row_addr);
 

@@ -256,6 +256,19 @@ package phc_dev_pkg;
     if (point >= 0 && point < NUM_POINTS) table_store[point] = t;
   endfunction
 
+  // one command as a device model saw it, with the earliest cycle its timing rules allow and the
+  // rule that binds it (NEVER_CYCLE and an empty name where no rule binds)
+  localparam int NEVER_CYCLE = -(1 << 28);
+
+  typedef struct {
+    int cycle;
+    bit row;
+    int kind;
+    int bank;
+    int earliest;
+    string binding;
+  } dev_command_t;
+
   // error log shared by every checker
   int unsigned error_count = 0;
   int unsigned error_print_limit = 50;

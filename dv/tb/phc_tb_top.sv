@@ -1049,6 +1049,15 @@ module phc_tb_top;
                                   label, point, broken));
   endfunction
 
+  // the least legal value, the one above it, or a long one
+  function automatic int limit_value(int least, int long_value);
+    case ($urandom_range(2))
+      0: return least;
+      1: return least + 1;
+      default: return long_value;
+    endcase
+  endfunction
+
   // One table at its limits that keeps every register constraint in the given refresh mode, P,
   // pull-in bound and power-down enable. Both debt bounds are kept whatever the mode.
   function automatic phc_dev_pkg::phc_timing_t limit_table(int table_point, int mode, int post,
@@ -1062,30 +1071,30 @@ module phc_tb_top;
     int room;
     bit rtw_long;
     string broken;
-    t.rl = percent(50) ? 3 : 24;
-    t.wl = percent(50) ? 2 : 12;
-    t.rcd_rd = percent(50) ? 2 : 16;
-    t.rcd_wr = percent(50) ? 2 : 16;
-    t.rp = percent(50) ? 1 : 12;
-    t.ras = percent(50) ? 1 : 20;
-    t.rc = percent(50) ? t.ras + t.rp : t.ras + t.rp + 12;
-    t.rtp = percent(50) ? 1 : 10;
-    t.wr = percent(50) ? 1 : 10;
-    t.rrd_s = percent(50) ? 1 : 8;
-    t.rrd_l = percent(50) ? t.rrd_s : t.rrd_s + 4;
-    t.faw = percent(50) ? t.rrd_s : 40;
-    t.ccd_s = percent(50) ? 2 : 6;
-    t.ccd_l = percent(50) ? t.ccd_s : t.ccd_s + 2;
-    t.wtr_s = percent(50) ? 1 : 8;
-    t.wtr_l = percent(50) ? t.wtr_s : t.wtr_s + 2;
+    t.rl = percent(50) ? limit_value(1, 3) : 24;
+    t.wl = limit_value(2, 12);
+    t.rcd_rd = limit_value(2, 16);
+    t.rcd_wr = limit_value(2, 16);
+    t.rp = limit_value(1, 12);
+    t.ras = limit_value(1, 20);
+    t.rc = percent(50) ? limit_value(1, 2) : t.ras + t.rp + limit_value(0, 12);
+    t.rtp = limit_value(1, 10);
+    t.wr = limit_value(1, 10);
+    t.rrd_s = limit_value(1, 8);
+    t.rrd_l = t.rrd_s + limit_value(0, 4);
+    t.faw = percent(50) ? limit_value(1, t.rrd_s + 1) : 40;
+    t.ccd_s = limit_value(2, 6);
+    t.ccd_l = t.ccd_s + limit_value(0, 2);
+    t.wtr_s = limit_value(1, 8);
+    t.wtr_l = t.wtr_s + limit_value(0, 2);
     rtw_long = percent(50);
-    t.rfc_pb = percent(50) ? 1 : 100;
-    t.rrefd = percent(50) ? 1 : 8;
-    t.mrd = percent(50) ? 1 : 10;
-    t.xp = percent(50) ? 1 : 10;
-    t.xs = percent(50) ? 1 : 150;
-    t.ckesr = percent(50) ? 1 : 10;
-    t.pd = percent(50) ? 1 : 10;
+    t.rfc_pb = limit_value(1, 100);
+    t.rrefd = limit_value(1, 8);
+    t.mrd = limit_value(1, 10);
+    t.xp = limit_value(1, 10);
+    t.xs = limit_value(1, 150);
+    t.ckesr = limit_value(1, 10);
+    t.pd = limit_value(1, 10);
     half_pb = (t.refi_pb - 1) >> 1;
     half_ab = (t.refi_ab - 1) >> 1;
     closing = t.ras;
@@ -1110,7 +1119,7 @@ module phc_tb_top;
       gap_pb = (t.rrd_s > t.rrefd) ? t.rrd_s : t.rrefd;
       extra = pd_enable ? t.pd + t.xp : 0;
     end
-    if (t.rc < t.ras + t.rp) t.rc = t.ras + t.rp;
+    if (t.rc > 2 && t.rc < t.ras + t.rp) t.rc = t.ras + t.rp;
     t.rtw = ((t.rl - t.wl + 3 > 1) ? t.rl - t.wl + 3 : 1) + (rtw_long ? 8 : 0);
     if (t.wtr_l + t.rtp < t.wr) t.wtr_l = t.wr - t.rtp;
     if (mode == int'(PHC_REF_PER_BANK) && t.rfc_pb >= (16 - post - pull - 1) * half_pb)
@@ -1293,6 +1302,7 @@ module phc_tb_top;
   `include "phc_tests_drain.svh"
   `include "phc_tests_rready.svh"
   `include "phc_tests_probe4.svh"
+  `include "phc_tests_timing.svh"
 
   // these read unit internals, which the gate-level netlist does not keep
 `ifndef PHC_GATE
@@ -1373,6 +1383,7 @@ module phc_tb_top;
         if (!found) drain_tests(test_name, found);
         if (!found) rready_tests(test_name, found);
         if (!found) probe4_tests(test_name, found);
+        if (!found) timing_tests(test_name, found);
 `ifndef PHC_GATE
         if (!found) probe_tests(test_name, found);
         if (!found) probe2_tests(test_name, found);
