@@ -16,12 +16,20 @@
   longint timing_claim_at[2] = '{-10, -10};
   int timing_races[2];
   int timing_races_closed[2];
+  int timing_races_bank[2];
+  int timing_refpb_bank[2];
+  int timing_debt_q[2];
+  longint timing_tick_at[2] = '{-1, -1};
+  int timing_act_bank[2];
+  bit timing_closed_at_rise[2];
   int timing_claims[2];
 
   always @(posedge clk) timing_watch();
 
   task automatic timing_watch();
     bit claim[2];
+    logic [15:0] claimed[2];
+    int debt[2];
     if (dev_reset_n !== 1'b1) begin
       timing_in_pd = 1'b0;
       return;
@@ -33,32 +41,49 @@
     // A claim raised in the cycle of an ACT pick sees that ACT on the bus in the cycle before or
     // after its rise.
 `ifndef PHC_GATE
-    claim[0] = |u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_ref_claim;
-    claim[1] = |u_dut.g_pc[1].u_ref.u_phc_ref_chk.phc_ref_claim;
+    claimed[0] = u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_ref_claim;
+    claimed[1] = u_dut.g_pc[1].u_ref.u_phc_ref_chk.phc_ref_claim;
+    debt[0] = int'($signed(u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_ref_debt));
+    debt[1] = int'($signed(u_dut.g_pc[1].u_ref.u_phc_ref_chk.phc_ref_debt));
 `else
-    claim = '{1'b0, 1'b0};
+    claimed = '{16'd0, 16'd0};
+    debt = '{0, 0};
 `endif
+    claim[0] = |claimed[0];
+    claim[1] = |claimed[1];
     for (int pc = 0; pc < 2; pc++) begin
       bit act = row_valid[pc] === 1'b1 && row_type[pc*4+:4] == PHC_ROW_ACT;
+      int bank = int'({row_bg[pc*2+:2], row_ba[pc*2+:2]});
       bit rise = claim[pc] && !timing_claim_q[pc];
       if (rise) begin
         timing_claims[pc]++;
         timing_claim_at[pc] = cycle_count;
+        timing_closed_at_rise[pc] = timing_all_closed(pc);
       end
       if ((rise && cycle_count - timing_act_at[pc] <= 1) ||
           (act && timing_claim_at[pc] == cycle_count - 1)) begin
+        int racing = act ? bank : timing_act_bank[pc];
         timing_races[pc]++;
-        if (timing_all_closed(pc)) timing_races_closed[pc]++;
+        if (timing_closed_at_rise[pc]) timing_races_closed[pc]++;
+        if (claimed[pc][racing[3:0]]) timing_races_bank[pc]++;
       end
-      if (act) timing_act_at[pc] = cycle_count;
+      if (act) begin
+        timing_act_at[pc] = cycle_count;
+        timing_act_bank[pc] = bank;
+      end
+      if (row_valid[pc] === 1'b1 && row_type[pc*4+:4] == PHC_ROW_REFPB) timing_refpb_bank[pc] = bank;
+      if (debt[pc] > timing_debt_q[pc]) timing_tick_at[pc] = cycle_count;
+      timing_debt_q[pc] = debt[pc];
       timing_claim_q[pc] = claim[pc];
     end
   endtask
 
+  // every bank closed but the one the racing ACT may already have opened
   function automatic bit timing_all_closed(int pc);
+    int open = 0;
     for (int b = 0; b < phc_dev_pkg::NUM_BANKS; b++)
-      if (pc == 0 ? u_dev0.bank_open[b] : u_dev1.bank_open[b]) return 1'b0;
-    return 1'b1;
+      if (pc == 0 ? u_dev0.bank_open[b] : u_dev1.bank_open[b]) open++;
+    return open <= 1;
   endfunction
 
   // command log of the device models
@@ -116,6 +141,9 @@
     if (first < 0 || second < 0) begin
       fail($sformatf("%s: pc%0d command pair missing from the log (%0d, %0d)", label, pc, first,
                      second));
+      for (int i = 0; i < timing_size(pc); i++)
+        $display("  pc%0d log %0d: %s at %0d", pc, i, timing_name(timing_entry(pc, i)),
+                 timing_entry(pc, i).cycle);
       return;
     end
     a = timing_entry(pc, first);
@@ -155,9 +183,10 @@
 
   task automatic timing_load(phc_dev_pkg::phc_timing_t t, int mode = int'(PHC_REF_OFF),
                              int post = 8, int pull = 4, bit pd_enable = 1'b1, int pd_idle = 2,
-                             int high = 24, int low = 8, int min_batch = 8, int cap = 96);
+                             int high = 24, int low = 8, int min_batch = 8, int cap = 96,
+                             int order = 1);
     program_table(int'(point), t);
-    set_refresh(mode, 1, post, pull, 0, 1, 0);
+    set_refresh(mode, order, post, pull, 0, 1, 0);
     dev_refresh_cfg(mode, post);
     apb_write(PHC_R_PD, 32'(pd_enable) | 32'(pd_idle) << 16);
     apb_write(PHC_R_SCH_WM, 32'(high) | 32'(low) << 8 | 32'(min_batch) << 16);
@@ -186,6 +215,15 @@
     check(timing_in_pd, $sformatf("no power-down entry in %0d cycles", waited));
   endtask
 
+  task automatic timing_wait_exit();
+    int waited = 0;
+    while (timing_in_pd && waited < TIMING_WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(!timing_in_pd, $sformatf("no power-down exit in %0d cycles", waited));
+  endtask
+
   // Power-down holds every command until tXP after PDX, so every unit of a case reaches its
   // queue before the first command of the case can issue.
   task automatic timing_gate();
@@ -194,9 +232,13 @@
     timing_log_start();
   endtask
 
-  task automatic timing_case_end();
+  // A write is done at its B response, before its command, so a case with power-down enabled
+  // ends at the next entry.
+  task automatic timing_case_end(bit until_pd = 1'b1);
+    if (until_pd) timing_wait_exit();
     wait_idle();
-    repeat (30) @(posedge clk);
+    if (until_pd) timing_wait_pd();
+    repeat (until_pd ? 10 : 200) @(posedge clk);
     timing_log_stop();
   endtask
 
@@ -456,6 +498,9 @@
         string label = $sformatf("tRTW %0d", t.rtw);
         timing_gate();
         void'(timing_unit(1'b0, pc, 0, 2, row + v, 5));
+
+        // the read turns the batch before the write arrives
+        repeat (8) @(posedge clk);
         void'(timing_unit(1'b1, pc, 1, 2, row + v, 6));
         timing_case_end();
         pdx = timing_after_exit(label, pc, t.xp);
@@ -508,14 +553,16 @@
       int closest = 1 << 20;
       t.rrefd = 1 + v % 2;
       if (all_bank) t.refi_ab = 240;
+
+      // the pull-ins after SRX come close together
+      timing_log_start();
       timing_load(t, mode, 2, all_bank ? 0 : 4, 1'b0);
       u_dev0.ref_count_on = 1'b1;
       u_dev1.ref_count_on = 1'b1;
-      timing_log_start();
       sched_stream_start(1'b0, 8'd70, pc, bank / 4, bank % 4, row + v, 4, 0);
       repeat (all_bank ? 1600 : 3000) @(posedge clk);
       sched_stream_end();
-      timing_case_end();
+      timing_case_end(1'b0);
       u_dev0.ref_count_on = 1'b0;
       u_dev1.ref_count_on = 1'b0;
 
@@ -560,13 +607,14 @@
 
     // a unit before the entry for the data spacing to PDE
     void'(timing_unit(write, pc, 3, 3, row, 1));
+    if (timing_in_pd) timing_wait_exit();
     wait_idle();
     timing_wait_pd();
     void'(timing_unit(1'b0, pc, 0, 3, row, 2));
     timing_case_end();
-    pde = timing_row_index(pc, PHC_ROW_PDE, 0);
-    pdx = timing_row_index(pc, PHC_ROW_PDX, pde);
     last = timing_find(pc, 1'b0, write ? TIMING_WRITES : TIMING_READS, 15, 0);
+    pde = timing_row_index(pc, PHC_ROW_PDE, last);
+    pdx = timing_row_index(pc, PHC_ROW_PDX, pde);
     timing_pair({label, write ? " WR to PDE" : " RD to PDE"}, pc, last, pde,
                 write ? t.wl + 2 + t.wr : t.rl + 2, 1'b0);
     timing_pair({label, " tPD"}, pc, pde, pdx, t.pd, 1'b0);
@@ -643,8 +691,13 @@
       if (round >= 2) begin
         repeat (round == 2 ? 4 : 12) @(posedge clk);
         switch_point(int'(point));
+        wait_idle();
+        timing_wait_pd();
+        repeat (10) @(posedge clk);
+        timing_log_stop();
+      end else begin
+        timing_case_end();
       end
-      timing_case_end();
       for (int kind = int'(PHC_ROW_MRS); kind <= int'(PHC_ROW_SRX); kind++) begin
         int a = timing_row_index(0, 4'(kind), 0);
         int b = timing_row_index(1, 4'(kind), 0);
@@ -668,7 +721,43 @@
           "channel-wide split: only %0d channel-wide commands checked", u_pair.commands_checked - checked));
   endtask
 
-  // refresh claims meeting ACT picks under dense row misses, all-bank and per-bank
+  // One read at a time, timed so that its ACT reaches the bus around a refresh tick, so that the
+  // claim rises in the cycle the ACT is picked. In per-bank mode the read goes to the next bank of
+  // the fixed order. The delay from queueing a read to its ACT is measured first.
+  task automatic timing_claim_steer(int pc, bit all_bank, int period, int trials);
+    int row = $urandom_range(1000, 20000);
+    longint queued;
+    longint delay;
+    int waited = 0;
+    queued = cycle_count;
+    void'(timing_unit(1'b0, pc, 2, 2, row, 0));
+    while (timing_act_at[pc] < queued && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    delay = timing_act_at[pc] - queued;
+    wait_idle();
+    waited = 0;
+    while (timing_tick_at[pc] < queued && waited < 2 * period) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(timing_tick_at[pc] >= queued && delay > 0 && delay < 100, $sformatf(
+          "claim steer pc%0d: no tick seen or no ACT delay (%0d)", pc, delay));
+    for (int j = 0; j < trials; j++) begin
+      longint tick = timing_tick_at[pc];
+      longint at;
+      int bank = all_bank ? $urandom_range(15) : (timing_refpb_bank[pc] + 1) % 16;
+      while (tick - delay + j % 8 - 4 <= cycle_count + 2) tick += period;
+      at = tick - delay + j % 8 - 4;
+      while (cycle_count < at) @(posedge clk);
+      void'(timing_unit(1'b0, pc, bank / 4, bank % 4, row + j + 1, j % 16));
+      wait_idle();
+    end
+  endtask
+
+  // refresh claims meeting ACT picks under dense row misses and around the ticks, all-bank and
+  // per-bank
   task automatic test_timing_claim_activate();
 `ifdef PHC_GATE
     fail("the claim race count reads the refresh checker, which the gate-level build leaves out");
@@ -678,13 +767,16 @@
       bit all_bank = (v == 0);
       int races[2];
       int closed[2];
+      int same_bank[2];
       int claims[2];
       int pres = 0;
       t.xs = 30;
       if (all_bank) t.refi_ab = 240;
-      timing_load(t, all_bank ? int'(PHC_REF_ALL_BANK) : int'(PHC_REF_PER_BANK), 2, 0, 1'b0);
+      timing_load(t, all_bank ? int'(PHC_REF_ALL_BANK) : int'(PHC_REF_PER_BANK), 2, 0, 1'b0,
+                  .order(0));
       races = timing_races;
       closed = timing_races_closed;
+      same_bank = timing_races_bank;
       claims = timing_claims;
       u_dev0.ref_count_on = 1'b1;
       u_dev1.ref_count_on = 1'b1;
@@ -692,12 +784,15 @@
       timing_log_start();
       backpressure(0, 100);
       for (int i = 0; i < 6000; i++) begin
-        if (master.pending() < (all_bank ? 3 : 12))
+        if (master.pending() < (all_bank ? 2 : 12))
           void'(timing_unit(percent(15), $urandom_range(1), $urandom_range(3), $urandom_range(3),
                             $urandom_range(32767), $urandom_range(15)));
         @(posedge clk);
       end
-      timing_case_end();
+      wait_idle();
+      timing_claim_steer(0, all_bank, all_bank ? t.refi_ab - 1 : t.refi_pb - 1, 24);
+      timing_claim_steer(1, all_bank, all_bank ? t.refi_ab - 1 : t.refi_pb - 1, 24);
+      timing_case_end(1'b0);
       timing_race_on = 1'b0;
       u_dev0.ref_count_on = 1'b0;
       u_dev1.ref_count_on = 1'b0;
@@ -705,13 +800,21 @@
         for (int i = 0; i < timing_size(pc); i++)
           if (timing_entry(pc, i).row && timing_entry(pc, i).kind == int'(PHC_ROW_PRE)) pres++;
       for (int pc = 0; pc < 2; pc++) begin
-        $display("claim race %s pc%0d: %0d claims, %0d beside an ACT, %0d of them with every bank closed",
-                 all_bank ? "all-bank" : "per-bank", pc, timing_claims[pc] - claims[pc],
-                 timing_races[pc] - races[pc], timing_races_closed[pc] - closed[pc]);
+        $display(
+            "claim race %s pc%0d: %0d claims, %0d beside an ACT, %0d with every other bank closed, %0d ACT to a claimed bank",
+            all_bank ? "all-bank" : "per-bank", pc, timing_claims[pc] - claims[pc],
+            timing_races[pc] - races[pc], timing_races_closed[pc] - closed[pc],
+            timing_races_bank[pc] - same_bank[pc]);
         check(timing_races[pc] > races[pc], $sformatf(
               "claim race %s pc%0d: no claim rose beside an ACT", all_bank ? "all-bank" : "per-bank", pc));
       end
       $display("claim race %s: %0d PRE", all_bank ? "all-bank" : "per-bank", pres);
+      if (all_bank)
+        check(timing_races_closed[0] + timing_races_closed[1] > closed[0] + closed[1],
+              "claim race all-bank: no claim with every bank closed rose beside an ACT");
+      else
+        check(timing_races_bank[0] + timing_races_bank[1] > same_bank[0] + same_bank[1],
+              "claim race per-bank: no ACT to a claimed bank beside its claim");
       check(u_dev0.ref_count_checked != 0 && u_dev1.ref_count_checked != 0,
             "claim race: no REF count checked");
     end
