@@ -24,7 +24,7 @@ SYN_F := syn/asap7/asap7.f
 MACRO_SIM := syn/asap7/sim/fakeregfile_64x64.v
 TB_F := -f dv/tb/dev.f -f dv/tb/tb.f -f dv/tb/regs_dpi.f -f dv/checkers/checkers.f
 
-.PHONY: all ci lint test test-plain unit unit-btt selftest elab flops model formal coverage mutant-base mutants synth pnr pnr-report gate-sim gate-x clean tb
+.PHONY: all ci lint test test-plain unit unit-btt selftest elab flops model formal coverage mutant-base mutants synth synth-units pnr pnr-report gate-sim gate-x clean tb
 
 all: lint elab test
 
@@ -151,6 +151,12 @@ mutants: $(MUTANT_BASE)
 
 synth:
 	scripts/run_synth.sh $(BUILD)/synth
+
+# each layout unit synthesized alone and timed with its port budgets, the scheduler first as the longest
+SYNTH_UNITS := phc_sch phc_sch_rq phc_sch_wq phc_rrp phc_btt phc_fe phc_regs phc_fpu phc_ref
+
+synth-units:
+	scripts/run_synth_units.sh $(BUILD)/synth-units $(JOBS) $(or $(PHC_UNIT),$(SYNTH_UNITS))
 
 # gate-level checks of the netlist that make synth left in $(BUILD)/synth
 GATE_TEST ?= smoke

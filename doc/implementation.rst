@@ -10,33 +10,98 @@ wrapper in ``syn/asap7``.
 Constraints
 -----------
 
+The clock ``clk`` has a period of 3,000 ps with 50 ps of uncertainty for setup and hold. Port delays are
+taken from a virtual clock ``vclk`` of the same period, with 150 ps of source latency and 50 ps of
+uncertainty. The port delays stand for flops beyond the port, in a neighbouring unit or in the system around
+the block. Those flops sit at the leaves of the same balanced clock tree as the unit's own flops, so their
+clock is late by the tree's insertion delay and not at the ideal edge. The virtual clock models that with
+150 ps of source latency, which is less than any leaf of the block sees: the front end's own tree reaches its
+RAM macros 213 ps after the clock port at the fast corner. It favours input hold and output setup, and costs
+input setup and output hold, by the same 150 ps.
+
+A port of the block faces the system around it and keeps 900 ps maximum and 100 ps minimum delay on both
+sides. A connection between two units that are laid out apart is budgeted in both runs, and the two budgets
+must fit together with 150 ps to spare for the route between the units and the skew between their clock
+trees. The receiver's maximum input delay is at least the period minus the driver's maximum output delay,
+plus 150 ps, so every split adds up to 3,150 ps. The receiver's minimum input delay is at most minus the
+driver's minimum output delay, less 150 ps, so the minimum delays of a split add up to −150 ps. The
+constraint file tells the two kinds apart by port name. A unit's outputs are named after the unit
+(``phc_fe_*``, ``phc_sch_*``, ``phc_btt_*``, ``phc_ref_*``, ``phc_fpu_*``, ``phc_rrp_*``, ``phc_regs_*``) and
+keep that name as the inputs of the units they feed. Ports of the block are named after their interface
+(``phc_axi_*``, ``phc_apb_*``, ``phc_phy_*``, ``phc_dev_reset_n``, ``phc_temp_hot``, ``phc_clk_*``), and every
+other name is a unit port. In the synthesis of ``phc_top`` only block ports exist.
+
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 26 9 9 9 9 38
 
-   * - Constraint
-     - Value
-   * - clock ``clk``
-     - 3,000 ps, 50 ps uncertainty for setup and hold
-   * - input delay, every data input
-     - 900 ps maximum, 100 ps minimum, from the virtual clock ``vclk``
-   * - output delay, every output
-     - 900 ps maximum, 100 ps minimum, from ``vclk``
-   * - virtual clock ``vclk``
-     - 3,000 ps, 150 ps source latency, 50 ps uncertainty
-   * - false paths
-     - from ``rst_n``, ``phc_temp_hot``, ``phc_clk_ack`` and ``phc_clk_ack_point``
+   * - Ports
+     - Input max (ps)
+     - Input min (ps)
+     - Output max (ps)
+     - Output min (ps)
+     - Reason
+   * - ports of the block, ``rst_n``
+     - 900
+     - 100
+     - 900
+     - 100
+     - the system around the block
+   * - unit ports, default
+     - 900
+     - −75
+     - 2,250
+     - −75
+     - the driver's outputs leave flops, so it needs 750 ps and the receiver gets 2,100 ps
+   * - ``phc_btt_*`` (tracker)
+     - 400
+     - −75
+     - 2,750
+     - −75
+     - readiness and bank state leave flops at the tracker's edge and enter the scheduler's pick, the longest
+       path of the block, which gets 2,550 ps
+   * - ``phc_ref_*`` (refresh engine)
+     - 500
+     - −75
+     - 2,650
+     - −75
+     - the request, claim and force leave flops and enter the pick, where the request decides the row-hit
+       flag of an entry inserted in the same cycle
+   * - ``phc_phy_row_*``, ``phc_phy_col_*`` in a unit run
+     - 900
+     - −75
+     - 2,250
+     - −75
+     - the scheduler's bus registers also feed the tracker, and the unit split is the stricter at the
+       scheduler
+   * - ``phc_sch_q_*`` (queues)
+     - measured
+     - −75
+     - measured
+     - −75
+     - partitions of the scheduler, budgeted from the scheduler's logic around them (below)
 
-The port delays stand for flops beyond the port, in a neighbouring unit or in the system around the block.
-Those flops sit at the leaves of the same balanced clock tree as the unit's own flops, so their clock is
-late by the tree's insertion delay and not at the ideal edge. The virtual clock models that with 150 ps of
-source latency, which is less than any leaf of the block sees: the front end's own tree reaches its RAM
-macros 213 ps after the clock port at the fast corner. It favours input hold and output setup, and costs
-input setup and output hold, by the same 150 ps.
+The minimum delays split the 150 ps hold allowance evenly, 75 ps to each side, because both ends of a unit
+connection are flops at the same depth of the clock tree. With its own 50 ps of hold uncertainty, each side
+must then add about 125 ps of clock-to-output delay, logic or hold buffers. Putting the whole allowance on
+one side would need about 200 ps of hold buffers on every path of that side, and the other side none.
+
+The scheduler's bus registers drive the PHY ports ``phc_phy_row_*`` and ``phc_phy_col_*`` and are also the
+tracker's command inputs. The block has these names only as outputs, so an input port of that name is always
+the tracker's, and in every run other than ``phc_top`` both sides take the default unit split. The
+scheduler's 2,250 ps output delay also meets the PHY's 900 ps.
+
+The queues (``phc_sch_rq``, ``phc_sch_wq``) are laid out as blocks inside the scheduler, whose own run times
+the paths through them from their timing models. Their port budgets are therefore not a split between two
+units but the scheduler's logic around them. ``make synth-units`` synthesizes the scheduler with its queues
+kept as modules and writes, for every queue pin, the latest arrival from the scheduler's logic and the
+earliest time that the scheduler's flops require (``queue_boundary.txt``). An input's maximum delay is that
+arrival less the virtual clock's latency, and an output's maximum delay is the period plus the latency, less
+the uncertainty and the required time, each rounded up to 50 ps. The constraint file lists each pin's value.
 
 Reset is asserted asynchronously and released through the reset synchronizer. The temperature flag and the
 clock-change acknowledge enter through two-flop synchronizers. The granted point is stable while the
-acknowledge is high and is sampled only after the acknowledge has been synchronized.
+acknowledge is high and is sampled only after the acknowledge has been synchronized. These paths are false.
 
 Synthesis
 ---------

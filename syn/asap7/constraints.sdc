@@ -13,12 +13,73 @@ create_clock -name vclk -period $clk_period
 set_clock_latency -source 150 [get_clocks vclk]
 set_clock_uncertainty 50 [get_clocks vclk]
 
-set clk_port [get_ports clk]
-set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
-set_input_delay -max 900 -clock vclk $data_inputs
-set_input_delay -min 100 -clock vclk $data_inputs
-set_output_delay -max 900 -clock vclk [all_outputs]
-set_output_delay -min 100 -clock vclk [all_outputs]
+# port selection by name and direction
+proc phc_ports {direction patterns} {
+  set ports {}
+  set candidates [expr {$direction eq "in" ? [all_inputs] : [all_outputs]}]
+  foreach port $candidates {
+    set name [get_full_name $port]
+    if {$name eq "clk"} {
+      continue
+    }
+    foreach pattern $patterns {
+      if {[string match $pattern $name]} {
+        lappend ports $port
+        break
+      }
+    }
+  }
+  return $ports
+}
+
+proc phc_budget {direction patterns max min} {
+  set ports [phc_ports $direction $patterns]
+  if {[llength $ports] == 0} {
+    return
+  }
+  if {$direction eq "in"} {
+    set_input_delay -max $max -clock vclk $ports
+    set_input_delay -min $min -clock vclk $ports
+  } else {
+    set_output_delay -max $max -clock vclk $ports
+    set_output_delay -min $min -clock vclk $ports
+  }
+}
+
+# A connection between two units that are laid out apart is budgeted in both runs. The receiver's
+# maximum input delay is the driver's maximum output delay subtracted from the period, plus 150 ps for
+# the route between the units and the skew between their trees, so every split below adds up to 3,150 ps.
+# The minimum delays add up to -150 ps, so the driver holds its output 150 ps longer than the receiver
+# assumes. That allowance is split evenly, because both sides are flops at the same tree depth: each
+# must add about 125 ps of clock-to-output, logic or hold buffer to its 50 ps uncertainty and 75 ps share.
+set unit_min -75
+
+# unit ports, with the default split
+phc_budget in * 900 $unit_min
+phc_budget out * 2250 $unit_min
+
+# ports of the block
+set block_ports {rst_n phc_axi_* phc_apb_* phc_phy_* phc_dev_* phc_clk_* phc_temp_hot}
+phc_budget in $block_ports 900 100
+phc_budget out $block_ports 900 100
+
+if {[current_design] ne "phc_top"} {
+  # The scheduler's bus registers drive the PHY and the tracker. In a unit run they are budgeted as a
+  # unit connection, which is the stricter of the two at the scheduler.
+  set bus_ports {phc_phy_row_* phc_phy_col_*}
+  phc_budget in $bus_ports 900 $unit_min
+  phc_budget out $bus_ports 2250 $unit_min
+
+  # The tracker's outputs leave flops at its edge and reach the scheduler's pick, which is the longest
+  # path of the block, so the tracker keeps only 350 ps of the cycle.
+  phc_budget in phc_btt_* 400 $unit_min
+  phc_budget out phc_btt_* 2750 $unit_min
+
+  # The refresh engine's request, claim and force also leave flops and enter the pick, where the request
+  # type decides the row-hit flag of an entry inserted in the same cycle. Its outputs keep 450 ps.
+  phc_budget in phc_ref_* 500 $unit_min
+  phc_budget out phc_ref_* 2650 $unit_min
+}
 
 # a unit run has only some of these ports
 proc phc_false_from {pattern} {
