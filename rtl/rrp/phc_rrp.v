@@ -30,6 +30,10 @@ module phc_rrp (
   `include "phc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // one write mask bit per 64-bit lane of the reorder buffer
+  localparam integer ROB_LANE_W = 64;
+  localparam integer ROB_MASK_W = PHC_AXI_DATA_W / ROB_LANE_W;
+
   input wire clk;
   input wire rst_n;
   input wire phc_fe_alloc_valid;
@@ -58,7 +62,7 @@ module phc_rrp (
   wire [PHC_NUM_PC-1:0] phc_rrp_wr_en;
   wire [PHC_NUM_PC*PHC_RSLOT_W-1:0] phc_rrp_wr_slot;
   wire [PHC_NUM_PC*PHC_AXI_DATA_W-1:0] phc_rrp_wr_data;
-  wire [PHC_NUM_PC*PHC_UNIT_BEATS-1:0] phc_rrp_wr_mask;
+  wire [PHC_NUM_PC*ROB_MASK_W-1:0] phc_rrp_wr_mask;
   wire [PHC_NUM_PC-1:0] phc_rrp_done_valid;
   wire [PHC_NUM_PC*PHC_RSLOT_W-1:0] phc_rrp_done_slot;
   wire [PHC_NUM_PC-1:0] phc_rrp_rd_en;
@@ -77,7 +81,9 @@ module phc_rrp (
     for (p = 0; p < PHC_NUM_PC; p = p + 1) begin : g_pc
 
       // issued reads and returned beats
-      phc_rrp_capture u_capture (
+      phc_rrp_capture #(
+          .MASK_W(ROB_MASK_W)
+      ) u_capture (
           .clk                 (clk),
           .rst_n               (rst_n),
           .phc_sch_irf_push    (phc_sch_irf_push[p]),
@@ -90,7 +96,7 @@ module phc_rrp (
           .phc_rrp_wr_en       (phc_rrp_wr_en[p]),
           .phc_rrp_wr_slot     (phc_rrp_wr_slot[p*PHC_RSLOT_W+:PHC_RSLOT_W]),
           .phc_rrp_wr_data     (phc_rrp_wr_data[p*PHC_AXI_DATA_W+:PHC_AXI_DATA_W]),
-          .phc_rrp_wr_mask     (phc_rrp_wr_mask[p*PHC_UNIT_BEATS+:PHC_UNIT_BEATS]),
+          .phc_rrp_wr_mask     (phc_rrp_wr_mask[p*ROB_MASK_W+:ROB_MASK_W]),
           .phc_rrp_done_valid  (phc_rrp_done_valid[p]),
           .phc_rrp_done_slot   (phc_rrp_done_slot[p*PHC_RSLOT_W+:PHC_RSLOT_W])
       );
@@ -99,14 +105,14 @@ module phc_rrp (
       phc_ram_1r1w #(
           .DEPTH (PHC_RQ_DEPTH),
           .WIDTH (PHC_AXI_DATA_W),
-          .MASK_W(PHC_UNIT_BEATS),
+          .MASK_W(ROB_MASK_W),
           .ADDR_W(PHC_RSLOT_W)
       ) u_rob (
           .clk          (clk),
           .phc_ram_we   (phc_rrp_wr_en[p]),
           .phc_ram_waddr(phc_rrp_wr_slot[p*PHC_RSLOT_W+:PHC_RSLOT_W]),
           .phc_ram_wdata(phc_rrp_wr_data[p*PHC_AXI_DATA_W+:PHC_AXI_DATA_W]),
-          .phc_ram_wmask(phc_rrp_wr_mask[p*PHC_UNIT_BEATS+:PHC_UNIT_BEATS]),
+          .phc_ram_wmask(phc_rrp_wr_mask[p*ROB_MASK_W+:ROB_MASK_W]),
           .phc_ram_re   (phc_rrp_rd_en[p]),
           .phc_ram_raddr(phc_rrp_rd_slot),
           .phc_ram_rdata(phc_rrp_rd_data[p*PHC_AXI_DATA_W+:PHC_AXI_DATA_W])

@@ -21,6 +21,9 @@ module phc_rrp_capture (
   `include "phc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // write mask lanes of the reorder buffer, a multiple of the beats of a unit
+  parameter integer MASK_W = PHC_UNIT_BEATS;
+
   input wire clk;
   input wire rst_n;
   input wire phc_sch_irf_push;
@@ -33,11 +36,12 @@ module phc_rrp_capture (
   output wire phc_rrp_wr_en;
   output wire [PHC_RSLOT_W-1:0] phc_rrp_wr_slot;
   output wire [PHC_AXI_DATA_W-1:0] phc_rrp_wr_data;
-  output wire [PHC_UNIT_BEATS-1:0] phc_rrp_wr_mask;
+  output wire [MASK_W-1:0] phc_rrp_wr_mask;
   output wire phc_rrp_done_valid;
   output wire [PHC_RSLOT_W-1:0] phc_rrp_done_slot;
 
   localparam integer IRF_PTR_W = $clog2(PHC_IRF_DEPTH);
+  localparam integer BEAT_LANES = MASK_W / PHC_UNIT_BEATS;
 
   reg phc_rrp_beat_valid_s0_q;
   reg [PHC_PHY_DATA_W-1:0] phc_rrp_beat_data_s0_q;
@@ -45,6 +49,7 @@ module phc_rrp_capture (
   reg phc_rrp_irf_ready_q;
   reg phc_rrp_irf_empty_q;
   reg phc_rrp_orphan_q;
+  reg [MASK_W-1:0] phc_rrp_wr_mask_q;
 
   wire [PHC_RSLOT_W-1:0] phc_rrp_irf_head;
   wire phc_rrp_irf_fifo_empty;
@@ -106,6 +111,16 @@ module phc_rrp_capture (
     end
   end
 
+  // Each mask lane has its own copy of the beat parity, so that no flop drives the mask pins of the whole
+  // reorder buffer.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_rrp_wr_mask_q <= {{(MASK_W - BEAT_LANES) {1'b0}}, {BEAT_LANES{1'b1}}};
+    end else if (phc_rrp_beat_take) begin
+      phc_rrp_wr_mask_q <= ~phc_rrp_wr_mask_q;
+    end
+  end
+
   assign phc_rrp_irf_ready = phc_rrp_irf_ready_q;
   assign phc_rrp_irf_empty = phc_rrp_irf_empty_q;
   assign phc_rrp_orphan_pulse = phc_rrp_orphan_q;
@@ -114,7 +129,7 @@ module phc_rrp_capture (
   assign phc_rrp_wr_en = phc_rrp_beat_take;
   assign phc_rrp_wr_slot = phc_rrp_irf_head;
   assign phc_rrp_wr_data = {phc_rrp_beat_data_s0_q, phc_rrp_beat_data_s0_q};
-  assign phc_rrp_wr_mask = phc_rrp_beat_odd_q ? 2'b10 : 2'b01;
+  assign phc_rrp_wr_mask = phc_rrp_wr_mask_q;
 
   assign phc_rrp_done_valid = phc_rrp_irf_pop;
   assign phc_rrp_done_slot = phc_rrp_irf_head;
