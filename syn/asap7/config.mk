@@ -53,7 +53,12 @@ endif
 # the macro placer left pin edges 4 um from the next macro, so the macros are placed by hand, ports off their edges
 ifeq ($(PHC_UNIT),phc_rrp)
 export MACRO_PLACEMENT_TCL = $(PHC_ROOT)/syn/asap7/rrp_macros.tcl
-export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks -exclude left:* -exclude right:*
+# The 1,100 ports go on the top and bottom edges only, where they crowded a square die. The die is wider
+# than the utilization would make it, so that its ports sit four tracks apart.
+export CORE_UTILIZATION :=
+export DIE_AREA = 0 0 210 152
+export CORE_AREA = 1.08 1.08 208.92 150.92
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks -exclude left:* -exclude right:*
 endif
 
 # two router spacing violations in the tracker's runs sat between the clock pin and pins on the next track,
