@@ -596,6 +596,8 @@ Every parameter comes from the active table and counts controller cycles. A rule
 B appears on the PHY bus of the same pseudo-channel at least t cycles after A. No command is issued a cycle
 early. A scheduler command is issued from exactly the first cycle the rules allow when nothing else holds
 it, and the refresh engine and the frequency and power unit add the request latencies stated with them.
+The legal minimum of tRAS is two cycles, because a PRE is never issued in the cycle after the ACT of its
+bank.
 
 .. list-table::
    :header-rows: 1
@@ -1327,7 +1329,7 @@ low bits of its word. Every value is in controller cycles of that point.
      - 6
      - 4
      - 2
-     - 1 to 255
+     - 2 to 255
    * - 6
      - 0x18
      - tRC

@@ -9,7 +9,7 @@ REGMAP = sys.argv[1] if len(sys.argv) > 1 else "rtl/include/phc_regmap.vh"
 # timing table fields in register order, with the legal range of each (None where only a constraint applies)
 FIELDS = [
     ("RL", 1, 63), ("WL", 2, 63), ("RCDRD", 2, 255), ("RCDWR", 2, 255), ("RP", 1, 255),
-    ("RAS", 1, 255), ("RC", 1, 255), ("RTP", 1, 255), ("WR", 1, 255), ("RRDS", 1, 255),
+    ("RAS", 2, 255), ("RC", 1, 255), ("RTP", 1, 255), ("WR", 1, 255), ("RRDS", 1, 255),
     ("RRDL", 1, 255), ("FAW", 1, 255), ("CCDS", 2, 255), ("CCDL", 2, 255), ("WTRS", 1, 255),
     ("WTRL", 1, 255), ("RTW", 1, 255), ("RFCAB", 1, 1023), ("RFCPB", 1, 1023), ("RREFD", 1, 255),
     ("MRD", 1, 255), ("XP", 1, 255), ("XS", 1, 1023), ("CKESR", 1, 255), ("PD", 1, 255),

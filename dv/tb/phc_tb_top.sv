@@ -1076,7 +1076,7 @@ module phc_tb_top;
     t.rcd_rd = limit_value(2, 16);
     t.rcd_wr = limit_value(2, 16);
     t.rp = limit_value(1, 12);
-    t.ras = limit_value(1, 20);
+    t.ras = limit_value(2, 20);
     t.rc = percent(50) ? limit_value(1, 2) : t.ras + t.rp + limit_value(0, 12);
     t.rtp = limit_value(1, 10);
     t.wr = limit_value(1, 10);
@@ -1104,7 +1104,7 @@ module phc_tb_top;
     extra = pd_enable ? t.pd + t.xp : 0;
     // shrink the longest contributor one cycle at a time until a REFWAIT of one fits the bound
     while (half_pb <= 1 + closing + t.rp + gap_pb + extra) begin
-      if (t.ras == closing && t.ras > 1) t.ras--;
+      if (t.ras == closing && t.ras > 2) t.ras--;
       else if (t.rtp == closing && t.rtp > 1) t.rtp--;
       else if (t.wl + 2 + t.wr == closing && t.wr > 1) t.wr--;
       else if (t.wl + 2 + t.wr == closing && t.wl > 2) t.wl--;
