@@ -1006,15 +1006,18 @@ module phc_tb_top;
     int half_pb = (t.refi_pb - 1) >> 1;
     int closing = t.ras;
     int gap_pb = (t.rrd_s > t.rrefd) ? t.rrd_s : t.rrefd;
-    int extra = pd_enable ? t.pd + t.xp : 0;
+    int extra = pd_enable ? t.pd + t.xp + 1 : 0;
+    int rp_seen = (t.rp > 2) ? t.rp : 2;
+    int start;
     if (t.rtp > closing) closing = t.rtp;
     if (t.wl + 2 + t.wr > closing) closing = t.wl + 2 + t.wr;
+    start = (t.refwait + closing > extra) ? t.refwait + closing : extra;
     if (mode == int'(PHC_REF_ALL_BANK)) begin
-      if (half_ab <= t.refwait + closing + t.rp + t.rfc_ab + extra) return "debt bound, all-bank mode";
+      if (half_ab <= start + rp_seen + t.rfc_ab + 1) return "debt bound, all-bank mode";
       if (t.xs + 8 * t.mrd >= (post + pull) * half_ab) return "refresh start after SRX, all-bank mode";
     end
     if (mode == int'(PHC_REF_PER_BANK)) begin
-      if (half_pb <= t.refwait + closing + t.rp + gap_pb + extra) return "debt bound, per-bank mode";
+      if (half_pb <= start + rp_seen + gap_pb + 1) return "debt bound, per-bank mode";
       if (t.rfc_pb >= (16 - post - pull - 1) * half_pb) return "per-bank refresh recovery";
       if (t.xs + 8 * t.mrd >= (post + pull) * half_pb) return "refresh start after SRX, per-bank mode";
     end
@@ -1059,6 +1062,7 @@ module phc_tb_top;
     int closing;
     int gap_pb;
     int extra;
+    int rp_seen;
     int room;
     bit rtw_long;
     string broken;
@@ -1092,9 +1096,10 @@ module phc_tb_top;
     if (t.rtp > closing) closing = t.rtp;
     if (t.wl + 2 + t.wr > closing) closing = t.wl + 2 + t.wr;
     gap_pb = (t.rrd_s > t.rrefd) ? t.rrd_s : t.rrefd;
-    extra = pd_enable ? t.pd + t.xp : 0;
+    extra = pd_enable ? t.pd + t.xp + 1 : 0;
+    rp_seen = (t.rp > 2) ? t.rp : 2;
     // shrink the longest contributor one cycle at a time until a REFWAIT of one fits the bound
-    while (half_pb <= 1 + closing + t.rp + gap_pb + extra) begin
+    while (half_pb <= ((1 + closing > extra) ? 1 + closing : extra) + rp_seen + gap_pb + 1) begin
       if (t.ras == closing && t.ras > 1) t.ras--;
       else if (t.rtp == closing && t.rtp > 1) t.rtp--;
       else if (t.wl + 2 + t.wr == closing && t.wr > 1) t.wr--;
@@ -1108,7 +1113,8 @@ module phc_tb_top;
       if (t.rtp > closing) closing = t.rtp;
       if (t.wl + 2 + t.wr > closing) closing = t.wl + 2 + t.wr;
       gap_pb = (t.rrd_s > t.rrefd) ? t.rrd_s : t.rrefd;
-      extra = pd_enable ? t.pd + t.xp : 0;
+      extra = pd_enable ? t.pd + t.xp + 1 : 0;
+      rp_seen = (t.rp > 2) ? t.rp : 2;
     end
     if (t.rc < t.ras + t.rp) t.rc = t.ras + t.rp;
     t.rtw = ((t.rl - t.wl + 3 > 1) ? t.rl - t.wl + 3 : 1) + (rtw_long ? 8 : 0);
@@ -1116,9 +1122,9 @@ module phc_tb_top;
     if (mode == int'(PHC_REF_PER_BANK) && t.rfc_pb >= (16 - post - pull - 1) * half_pb)
       t.rfc_pb = (16 - post - pull - 1) * half_pb - 1;
     if (t.rtw + t.wl + 2 + t.wr < t.rtp) t.rtw = t.rtp - t.wl - 2 - t.wr;
-    room = half_pb - 1 - closing - t.rp - gap_pb - extra;
+    room = half_pb - 2 - closing - rp_seen - gap_pb;
     t.refwait = percent(50) ? 1 : room;
-    room = half_ab - 1 - t.refwait - closing - t.rp - extra;
+    room = half_ab - 2 - ((t.refwait + closing > extra) ? t.refwait + closing : extra) - rp_seen;
     t.rfc_ab = percent(50) ? 1 : ((room < 200) ? room : 200);
     if (t.rfc_ab < t.rfc_pb) t.rfc_ab = t.rfc_pb < room ? t.rfc_pb : room;
     if (mode == int'(PHC_REF_PER_BANK)) fit_refresh_start(t, (post + pull) * half_pb - 1);

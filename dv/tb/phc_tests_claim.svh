@@ -28,9 +28,10 @@
   // largest REFWAIT that keeps the debt bound of the mode, within the 8-bit field
   function automatic int claim_refwait_limit(phc_dev_pkg::phc_timing_t t, bit all_bank);
     int gap_pb = (t.rrd_s > t.rrefd) ? t.rrd_s : t.rrefd;
+    int rp_seen = (t.rp > 2) ? t.rp : 2;
     int room;
-    if (all_bank) room = ((t.refi_ab - 1) >> 1) - 1 - sched_closing(t) - t.rp - t.rfc_ab;
-    else room = ((t.refi_pb - 1) >> 1) - 1 - sched_closing(t) - t.rp - gap_pb;
+    if (all_bank) room = ((t.refi_ab - 1) >> 1) - 2 - sched_closing(t) - rp_seen - t.rfc_ab;
+    else room = ((t.refi_pb - 1) >> 1) - 2 - sched_closing(t) - rp_seen - gap_pb;
     return room < 255 ? room : 255;
   endfunction
 

@@ -254,7 +254,7 @@
     // largest tPD that the per-bank debt bound allows with power-down on
     close = (t.ras > t.rtp) ? t.ras : t.rtp;
     if (t.wl + 2 + t.wr > close) close = t.wl + 2 + t.wr;
-    t.pd = ((t.refi_pb - 1) >> 1) - 1 - t.refwait - close - t.rp -
+    t.pd = ((t.refi_pb - 1) >> 1) - 3 - ((t.rp > 2) ? t.rp : 2) -
         ((t.rrefd > t.rrd_s) ? t.rrefd : t.rrd_s) - t.xp;
     check(t.pd >= 1, $sformatf("no legal tPD in the reset table (%0d)", t.pd));
     fit_refresh_start(t, 2 * ((t.refi_pb - 1) >> 1) - 1);

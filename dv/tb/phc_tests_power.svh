@@ -1078,7 +1078,7 @@
       closing = (t.ras > t.rtp) ? t.ras : t.rtp;
       if (t.wl + 2 + t.wr > closing) closing = t.wl + 2 + t.wr;
       if (settings[s][5] != 0) begin
-        t.pd = ((t.refi_ab - 1) >> 1) - 1 - t.refwait - closing - t.rp - t.rfc_ab - t.xp;
+        t.pd = ((t.refi_ab - 1) >> 1) - 3 - ((t.rp > 2) ? t.rp : 2) - t.rfc_ab - t.xp;
         if (t.pd > 255) t.pd = 255;
       end
       if (mode == int'(PHC_REF_PER_BANK)) fit_refresh_start(t, (2 + pull) * ((t.refi_pb - 1) >> 1) - 1);

@@ -355,7 +355,7 @@
     t = phc_dev_pkg::reset_table(2);
     closing = (t.ras > t.rtp) ? t.ras : t.rtp;
     if (t.wl + 2 + t.wr > closing) closing = t.wl + 2 + t.wr;
-    t.refi_ab = 2 * (t.refwait + closing + t.rp + t.rfc_ab + 1) + 1;
+    t.refi_ab = 2 * (t.refwait + closing + ((t.rp > 2) ? t.rp : 2) + t.rfc_ab + 2) + 1;
     rt_debt_at_bound(int'(PHC_REF_ALL_BANK), 2, 8, 1, t);
     temp_hot = 1'b0;
     cv_unit_check(pw_random_unit());

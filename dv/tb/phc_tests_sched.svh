@@ -813,7 +813,7 @@
     phc_dev_pkg::phc_timing_t t = sched_table();
 
     // largest REFWAIT the per-bank constraint allows
-    int refwait = ((t.refi_pb - 1) >> 1) - 1 - sched_closing(t) - t.rp - t.rrefd;
+    int refwait = ((t.refi_pb - 1) >> 1) - 2 - sched_closing(t) - ((t.rp > 2) ? t.rp : 2) - t.rrefd;
     table_write(int'(point), PHC_TF_REFWAIT, refwait);
     fit_table_srx(int'(point), int'(PHC_REF_PER_BANK), 1, 0);
     traffic.random_windows(4, 32'h1_0000);
@@ -1744,7 +1744,7 @@
     bit [14:0] masks[5] = '{default: 15'd0};
     phc_dev_pkg::phc_timing_t t = sched_table();
     int gap = (t.rrefd > t.rrd_s) ? t.rrefd : t.rrd_s;
-    int refwait = ((t.refi_pb - 1) >> 1) - 1 - sched_closing(t) - t.rp - gap;
+    int refwait = ((t.refi_pb - 1) >> 1) - 2 - sched_closing(t) - ((t.rp > 2) ? t.rp : 2) - gap;
     int period;
     string label;
     backpressure(0, 100);
@@ -1795,7 +1795,8 @@
     table_write(int'(point), 10, 8);
     t = sched_table();
     gap = (t.rrefd > t.rrd_s) ? t.rrefd : t.rrd_s;
-    table_write(int'(point), PHC_TF_REFWAIT, ((t.refi_pb - 1) >> 1) - 1 - sched_closing(t) - t.rp - gap);
+    table_write(int'(point), PHC_TF_REFWAIT,
+                ((t.refi_pb - 1) >> 1) - 2 - sched_closing(t) - ((t.rp > 2) ? t.rp : 2) - gap);
     sched_load(int'(PHC_REF_PER_BANK), 1, 3, 0, 0, 1, 0);
     check_rules("ref_claim_saturated P 3", int'(PHC_REF_PER_BANK), 3, 0, 1'b0);
     t = sched_table();
