@@ -127,13 +127,14 @@ and from T + 1 on the tracker counts the command, which keeps every spacing exac
        groups when tRRD_S > 1. REFpb to other banks when tRRD_S > 1. PREA when tRAS > 1. Every ACT when
        ``phc_btt_faw_next`` is high.
    * - PRE to b, or PREA
-     - PRE, PREA and columns to b (every bank for PREA). ACT and REFpb to b, and REFab, when tRP > 1.
+     - PRE and columns to b (every bank for PREA), and PREA after PREA. ACT and REFpb to b, and REFab,
+       when tRP > 1.
    * - RD or WR to b
      - RD in the same group when tCCD_L > 1, in other groups when tCCD_S > 1, and likewise WR after WR.
        WR after RD when tRTW > 1. RD after WR always, because WL + 2 + tWTR_S is at least 4. PRE to b and
        PREA after RD when tRTP > 1, and after WR always.
    * - RDA or WRA to b
-     - As RD or WR, and PRE, PREA, ACT, REFpb and columns to b, and REFab.
+     - As RD or WR, and PRE, ACT, REFpb and columns to b, and REFab.
    * - REFab
      - ACT, REFab and REFpb when tRFCab > 1.
    * - REFpb to b
@@ -142,7 +143,8 @@ and from T + 1 on the tracker counts the command, which keeps every spacing exac
      - Every command when tMRD, tXP or tXS exceeds one.
 
 The bank-state rows apply whatever the table, because the tracker still shows the bank as it was before
-the bus command. tRCD, tRAS to PRE and tRC need no mask of their own, because an ACT on the bus already
+the bus command. PREA needs no open bank, so a PRE on the bus does not mask it, and after an RDA with tRTP
+of one the tracker's tRAS readiness places the PREA in the cycle the auto-precharge fires. tRCD, tRAS to PRE and tRC need no mask of their own, because an ACT on the bus already
 masks the column, the PRE and the ACT to its bank. tCKESR, tPD, RL + 2 and WL + 2 + tWR to PDE and SRE
 separate commands of the frequency and power unit only, which spaces them itself, and the schedulers pick
 nothing while it holds them.
