@@ -391,3 +391,83 @@ recorded here in the same form.
      - ``ref_close_earliest`` (seed 219) and ``claim_close_earliest`` (seed 1102), which failed on the
        earlier design; the claim checker in every test; the claim proof's close rule (``make formal``)
      - passes
+
+Registered unit boundaries
+--------------------------
+
+The change that registers every unit boundary (the issued command taken from the scheduler's bus registers,
+look-ahead readiness in the tracker, masks for the command on the bus, registered decisions in the power
+unit, port budgets that add up between units) was reviewed in the same way, from the requirements and the
+plan alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 20 9
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - 13
+     - A refresh claim is decided while every bank is closed and an ACT is picked in the same cycle. The
+       REFab request is seen in the next cycle with the ACT on the bus, the readiness does not count that ACT
+       yet and no parameter forbids REF after ACT, so REFab follows the ACT by one cycle. A PRE is picked twice
+       the same way, because its bank still shows open in the cycle the PRE is on the bus.
+     - high
+     - The scheduler masks by bank state whatever the table: an ACT on the bus masks ACT, PRE, REFpb and
+       columns to its bank and REFab, and a PRE, RDA or WRA masks PRE and columns to its bank.
+     - ``timing_claim_activate`` (claims raised beside ACT picks, all-bank and per-bank),
+       ``timing_precharge_pairs`` (no repeated PRE); the device model rejects a REF with a bank open and a
+       PRE to a closed or precharging bank
+     - passes
+   * - 14
+     - On a switch drain the last WR of PC0 holds its PREA three cycles longer than that of PC1, so SRE
+       issues at different cycles on the two buses, or inside tRP on one of them. PDE splits the same way.
+     - high
+     - The power unit registers a go only when both trackers allow the command, the schedulers are held and
+       no scheduler command is on either bus, and both schedulers load the go in the next cycle without
+       masks.
+     - ``timing_channel_wide_split`` (writes to one pseudo-channel, then PDE and a switch); the pair checker
+       and the power unit checker's same-cycle assertion in every test
+     - passes
+   * - 15
+     - With tRRD_S of 1 the fifth ACT of a tFAW window issues early: ACTs on the bus in four consecutive
+       cycles in four bank groups, the readiness counts three, and an ACT follows inside tFAW.
+     - high
+     - The tracker registers ``phc_btt_faw_next``, high when an ACT in the next cycle but one would fall
+       inside the window of the third most recent ACT, and the scheduler masks an ACT when its bus holds an
+       ACT and the bit is high.
+     - ``timing_faw_fifth`` (tRRD_S 1, tFAW 8); the tracker unit testbench; random limit tables with
+       values of 1 and 2
+     - passes
+   * - 16
+     - A request of the refresh engine or the power unit is still up in the cycle its command is on the bus.
+       With tXP, tMRD or tRREFD of 1 no mask applies, so PDX or MRS is issued twice, or a second REFpb pays a
+       debt of one twice.
+     - medium
+     - The scheduler ignores a refresh request in the cycle its grant is on the bus. The power unit spaces its
+       own commands in flight and advances its sequence on its go.
+     - ``timing_single_issue`` (tXP 1, tMRD 1, REFpb at tRREFD 1 with P 1 and no pull-in, with the device
+       model's REF count); the refresh proofs with the grant on the bus (``make formal``)
+     - passes
+   * - 17
+     - The port budgets add up to the whole period, with nothing left for the route between units or the
+       skew between their clock trees, and the default split leaves the pick 2,100 ps.
+     - medium
+     - Every split between units adds up to the period minus 150 ps, the minimum delays keep the same
+       allowance, and the tracker's readiness has its own split that gives the pick its time.
+     - ``make synth-units`` (every unit timed alone before layout, figures in Synthesis and layout); the
+       constraint file states each split
+     - see Synthesis and layout
+   * - 18
+     - With tRCD of 2 the registered second-hit summary is stale at the first column after an ACT, so that
+       column auto-precharges although more hits to the row are queued.
+     - low
+     - The ACT updates the summary in time. It is registered at the end of the ACT's bus cycle from the
+       updated row-hit flags, so it is current at the first column command with tRCD 2. Only a unit
+       inserted in the cycle of that column pick is missed, which costs a row cycle and never correctness.
+       A scheduler checker assertion requires an RDA or WRA to be the last queued hit of its bank.
+     - ``perf_seq_read``, ``perf_rand_read`` (figures in the README, Measured results)
+     - passes
