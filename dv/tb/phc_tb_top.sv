@@ -1341,24 +1341,27 @@ module phc_tb_top;
     wait_init();
     test_start = cycle_count;
 
+    // Every test, here and in the test files, runs in a fork of its own, which Verilator writes as a
+    // C++ function of its own. Called directly, the tests are inlined into this process, one
+    // function too large to compile in parallel.
     case (test_name)
-      "smoke": test_smoke();
-      "rand_mixed": test_rand_mixed();
-      "rand_wrap_narrow": test_rand_wrap_narrow();
-      "rand_long_incr": test_rand_long_incr();
-      "rand_hot_raw": test_rand_hot_raw();
-      "write_b_readback": test_write_b_readback();
-      "single_id_stream": test_single_id_stream();
-      "decerr_mixed": test_decerr_mixed();
-      "full_queues": test_full_queues();
-      "reset_mid_traffic": test_reset_mid_traffic();
-      "postpone_p1": test_postpone_p1();
-      "insert_race": test_insert_race();
-      "timing_boundary": test_timing_boundary();
-      "perf_seq_read": test_perf_seq_read();
-      "perf_rand_read": test_perf_rand_read();
-      "perf_refresh_cost": test_perf_refresh_cost();
-      "perf_latency": test_perf_latency();
+      "smoke": fork test_smoke(); join
+      "rand_mixed": fork test_rand_mixed(); join
+      "rand_wrap_narrow": fork test_rand_wrap_narrow(); join
+      "rand_long_incr": fork test_rand_long_incr(); join
+      "rand_hot_raw": fork test_rand_hot_raw(); join
+      "write_b_readback": fork test_write_b_readback(); join
+      "single_id_stream": fork test_single_id_stream(); join
+      "decerr_mixed": fork test_decerr_mixed(); join
+      "full_queues": fork test_full_queues(); join
+      "reset_mid_traffic": fork test_reset_mid_traffic(); join
+      "postpone_p1": fork test_postpone_p1(); join
+      "insert_race": fork test_insert_race(); join
+      "timing_boundary": fork test_timing_boundary(); join
+      "perf_seq_read": fork test_perf_seq_read(); join
+      "perf_rand_read": fork test_perf_rand_read(); join
+      "perf_refresh_cost": fork test_perf_refresh_cost(); join
+      "perf_latency": fork test_perf_latency(); join
       default: begin
         bit found = 1'b0;
         sched_tests(test_name, found);

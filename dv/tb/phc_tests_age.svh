@@ -117,7 +117,7 @@
   task automatic age_tests(string name, output bit found);
     found = 1'b1;
     case (name)
-      "age_wrap": test_age_wrap();
+      "age_wrap": fork test_age_wrap(); join
       default: found = 1'b0;
     endcase
   endtask

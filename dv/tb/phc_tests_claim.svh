@@ -126,8 +126,8 @@
   task automatic claim_tests(string name, output bit found);
     found = 1'b1;
     case (name)
-      "claim_refwait_hits": test_claim_refwait_hits();
-      "claim_close_earliest": test_claim_close_earliest();
+      "claim_refwait_hits": fork test_claim_refwait_hits(); join
+      "claim_close_earliest": fork test_claim_close_earliest(); join
       default: found = 1'b0;
     endcase
   endtask

@@ -274,13 +274,13 @@
   task automatic cover_tests(string name, output bit found);
     found = 1'b1;
     case (name)
-      "cover_reset_states": cv_reset_states();
-      "cover_switch_pairs": cv_switch_pairs();
-      "cover_pd_exits": cv_pd_exits();
-      "cover_irf_full": cv_irf_full();
-      "cover_map_modes": cv_map_modes();
-      "cover_pullin_one": cv_pullin_one();
-      "pd_hold_debt_bound": cv_pd_hold_debt();
+      "cover_reset_states": fork cv_reset_states(); join
+      "cover_switch_pairs": fork cv_switch_pairs(); join
+      "cover_pd_exits": fork cv_pd_exits(); join
+      "cover_irf_full": fork cv_irf_full(); join
+      "cover_map_modes": fork cv_map_modes(); join
+      "cover_pullin_one": fork cv_pullin_one(); join
+      "pd_hold_debt_bound": fork cv_pd_hold_debt(); join
       default: found = 1'b0;
     endcase
   endtask

@@ -216,17 +216,17 @@
     found = 1'b1;
     pw_checks_on = 1'b1;
     case (name)
-      "drain_late_traffic": dr_late_traffic();
-      "drain_tick_pb_cool_pull": dr_tick_edge(int'(PHC_REF_PER_BANK), 1'b0, 1'b1);
-      "drain_tick_pb_cool_post": dr_tick_edge(int'(PHC_REF_PER_BANK), 1'b0, 1'b0);
-      "drain_tick_pb_hot_pull": dr_tick_edge(int'(PHC_REF_PER_BANK), 1'b1, 1'b1);
-      "drain_tick_pb_hot_post": dr_tick_edge(int'(PHC_REF_PER_BANK), 1'b1, 1'b0);
-      "drain_tick_ab_cool_pull": dr_tick_edge(int'(PHC_REF_ALL_BANK), 1'b0, 1'b1);
-      "drain_tick_ab_cool_post": dr_tick_edge(int'(PHC_REF_ALL_BANK), 1'b0, 1'b0);
-      "drain_tick_ab_hot_pull": dr_tick_edge(int'(PHC_REF_ALL_BANK), 1'b1, 1'b1);
-      "drain_tick_ab_hot_post": dr_tick_edge(int'(PHC_REF_ALL_BANK), 1'b1, 1'b0);
-      "drain_pd_race": dr_pd_race();
-      "drain_back_to_back": dr_back_to_back();
+      "drain_late_traffic": fork dr_late_traffic(); join
+      "drain_tick_pb_cool_pull": fork dr_tick_edge(int'(PHC_REF_PER_BANK), 1'b0, 1'b1); join
+      "drain_tick_pb_cool_post": fork dr_tick_edge(int'(PHC_REF_PER_BANK), 1'b0, 1'b0); join
+      "drain_tick_pb_hot_pull": fork dr_tick_edge(int'(PHC_REF_PER_BANK), 1'b1, 1'b1); join
+      "drain_tick_pb_hot_post": fork dr_tick_edge(int'(PHC_REF_PER_BANK), 1'b1, 1'b0); join
+      "drain_tick_ab_cool_pull": fork dr_tick_edge(int'(PHC_REF_ALL_BANK), 1'b0, 1'b1); join
+      "drain_tick_ab_cool_post": fork dr_tick_edge(int'(PHC_REF_ALL_BANK), 1'b0, 1'b0); join
+      "drain_tick_ab_hot_pull": fork dr_tick_edge(int'(PHC_REF_ALL_BANK), 1'b1, 1'b1); join
+      "drain_tick_ab_hot_post": fork dr_tick_edge(int'(PHC_REF_ALL_BANK), 1'b1, 1'b0); join
+      "drain_pd_race": fork dr_pd_race(); join
+      "drain_back_to_back": fork dr_back_to_back(); join
       default: begin
         found = 1'b0;
         pw_checks_on = 1'b0;

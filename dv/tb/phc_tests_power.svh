@@ -1180,28 +1180,28 @@
     found = 1'b1;
     pw_checks_on = 1'b1;
     case (name)
-      "switch_all_pairs": pw_switch_all_pairs();
-      "mrs_values": pw_mrs_values();
-      "switch_with_debt": pw_switch_with_debt();
-      "switch_allbank_pullin": pw_switch_allbank_pullin(1'b0);
-      "switch_new_table": pw_switch_allbank_pullin(1'b1);
-      "switch_long_burst": pw_switch_long_burst();
-      "switch_copy_engine": pw_switch_copy_engine();
-      "reset_in_srx": pw_reset_in_srx();
-      "reset_at_point1": pw_reset_at_point(1);
-      "reset_at_point2": pw_reset_at_point(2);
-      "reset_in_handshake": pw_reset_in_handshake();
-      "pd_late_request": pw_pd_late(1'b0);
-      "pd_late_request_w": pw_pd_late(1'b1);
-      "pd_after_access": pw_pd_after_access();
-      "temp_in_sr_pd": pw_temp_in_sr_pd();
-      "mode_change_pullin": pw_mode_change_pullin();
-      "switch_busy_error": pw_switch_busy_error();
-      "pd_point2_reset": pw_pd_point2_reset();
-      "pd_claim_point0": pw_pd_claim(0);
-      "pd_claim_point1": pw_pd_claim(1);
-      "pd_claim_point2": pw_pd_claim(2);
-      "pd_claim_point2_pullin1": pw_pd_claim(2, 1);
+      "switch_all_pairs": fork pw_switch_all_pairs(); join
+      "mrs_values": fork pw_mrs_values(); join
+      "switch_with_debt": fork pw_switch_with_debt(); join
+      "switch_allbank_pullin": fork pw_switch_allbank_pullin(1'b0); join
+      "switch_new_table": fork pw_switch_allbank_pullin(1'b1); join
+      "switch_long_burst": fork pw_switch_long_burst(); join
+      "switch_copy_engine": fork pw_switch_copy_engine(); join
+      "reset_in_srx": fork pw_reset_in_srx(); join
+      "reset_at_point1": fork pw_reset_at_point(1); join
+      "reset_at_point2": fork pw_reset_at_point(2); join
+      "reset_in_handshake": fork pw_reset_in_handshake(); join
+      "pd_late_request": fork pw_pd_late(1'b0); join
+      "pd_late_request_w": fork pw_pd_late(1'b1); join
+      "pd_after_access": fork pw_pd_after_access(); join
+      "temp_in_sr_pd": fork pw_temp_in_sr_pd(); join
+      "mode_change_pullin": fork pw_mode_change_pullin(); join
+      "switch_busy_error": fork pw_switch_busy_error(); join
+      "pd_point2_reset": fork pw_pd_point2_reset(); join
+      "pd_claim_point0": fork pw_pd_claim(0); join
+      "pd_claim_point1": fork pw_pd_claim(1); join
+      "pd_claim_point2": fork pw_pd_claim(2); join
+      "pd_claim_point2_pullin1": fork pw_pd_claim(2, 1); join
       default: begin
         found = 1'b0;
         pw_checks_on = 1'b0;

@@ -272,10 +272,10 @@
   task automatic probe_tests(string name, output bit found);
     found = 1'b1;
     case (name)
-      "probe_promo_older_hit_rd": probe_promo_older_hit(1'b0);
-      "probe_promo_older_hit_wr": probe_promo_older_hit(1'b1);
-      "probe_ref_idle_queued": probe_ref_idle_queued();
-      "probe_fixed_chain": probe_fixed_chain();
+      "probe_promo_older_hit_rd": fork probe_promo_older_hit(1'b0); join
+      "probe_promo_older_hit_wr": fork probe_promo_older_hit(1'b1); join
+      "probe_ref_idle_queued": fork probe_ref_idle_queued(); join
+      "probe_fixed_chain": fork probe_fixed_chain(); join
       default: found = 1'b0;
     endcase
   endtask

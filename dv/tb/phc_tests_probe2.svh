@@ -129,8 +129,8 @@
   task automatic probe2_tests(string name, output bit found);
     found = 1'b1;
     case (name)
-      "probe2_switch_spacing": probe2_switch_spacing();
-      "probe2_pd_exit_txp": probe2_pd_exit_txp();
+      "probe2_switch_spacing": fork probe2_switch_spacing(); join
+      "probe2_pd_exit_txp": fork probe2_pd_exit_txp(); join
       default: found = 1'b0;
     endcase
   endtask

@@ -211,9 +211,9 @@
   task automatic probe3_tests(string name, output bit found);
     found = 1'b1;
     case (name)
-      "probe3_cnt_clear_race": probe3_cnt_clear_race();
-      "probe3_err_clear_race": probe3_err_clear_race();
-      "probe3_append_tail_sent": probe3_append_tail_sent();
+      "probe3_cnt_clear_race": fork probe3_cnt_clear_race(); join
+      "probe3_err_clear_race": fork probe3_err_clear_race(); join
+      "probe3_append_tail_sent": fork probe3_append_tail_sent(); join
       default: found = 1'b0;
     endcase
   endtask

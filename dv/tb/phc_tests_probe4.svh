@@ -579,16 +579,16 @@
   task automatic probe4_tests(string name, output bit found);
     found = 1'b1;
     case (name)
-      "probe4_withheld_rc_order0": probe4_withheld(PROBE4_HOLD_RC, 0);
-      "probe4_withheld_rc_order1": probe4_withheld(PROBE4_HOLD_RC, 1);
-      "probe4_withheld_faw_order1": probe4_withheld(PROBE4_HOLD_FAW, 1);
-      "probe4_withheld_faw_reads_order1": probe4_withheld(PROBE4_HOLD_FAW_READS, 1);
-      "probe4_withheld_rrd_order0": probe4_withheld(PROBE4_HOLD_RRD, 0);
-      "probe4_withheld_batch_order1": probe4_withheld(PROBE4_HOLD_BATCH, 1);
-      "probe4_allbank_busy": probe4_allbank_busy();
-      "probe4_pending_pd": probe4_pending(1'b0);
-      "probe4_pending_drain": probe4_pending(1'b1);
-      "probe4_limits": probe4_limits();
+      "probe4_withheld_rc_order0": fork probe4_withheld(PROBE4_HOLD_RC, 0); join
+      "probe4_withheld_rc_order1": fork probe4_withheld(PROBE4_HOLD_RC, 1); join
+      "probe4_withheld_faw_order1": fork probe4_withheld(PROBE4_HOLD_FAW, 1); join
+      "probe4_withheld_faw_reads_order1": fork probe4_withheld(PROBE4_HOLD_FAW_READS, 1); join
+      "probe4_withheld_rrd_order0": fork probe4_withheld(PROBE4_HOLD_RRD, 0); join
+      "probe4_withheld_batch_order1": fork probe4_withheld(PROBE4_HOLD_BATCH, 1); join
+      "probe4_allbank_busy": fork probe4_allbank_busy(); join
+      "probe4_pending_pd": fork probe4_pending(1'b0); join
+      "probe4_pending_drain": fork probe4_pending(1'b1); join
+      "probe4_limits": fork probe4_limits(); join
       default: found = 1'b0;
     endcase
   endtask

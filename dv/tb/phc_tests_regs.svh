@@ -1278,14 +1278,14 @@
   task automatic regs_tests(string name, output bit found);
     found = 1'b1;
     case (name)
-      "regs_reset_values": regs_test_reset_values();
-      "regs_access": regs_test_access();
-      "regs_w1c": regs_test_w1c();
-      "regs_counters": regs_test_counters();
-      "regs_pslverr": regs_test_pslverr();
-      "regs_first_cycle": regs_test_first_cycle();
-      "regs_header": regs_test_header();
-      "regs_pullin_gap": regs_test_pullin_gap();
+      "regs_reset_values": fork regs_test_reset_values(); join
+      "regs_access": fork regs_test_access(); join
+      "regs_w1c": fork regs_test_w1c(); join
+      "regs_counters": fork regs_test_counters(); join
+      "regs_pslverr": fork regs_test_pslverr(); join
+      "regs_first_cycle": fork regs_test_first_cycle(); join
+      "regs_header": fork regs_test_header(); join
+      "regs_pullin_gap": fork regs_test_pullin_gap(); join
       default: found = 1'b0;
     endcase
   endtask

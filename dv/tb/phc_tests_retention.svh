@@ -364,17 +364,17 @@
   task automatic retention_tests(string name, output bit found);
     found = 1'b1;
     case (name)
-      "restart_srx_pb_cool": rt_switch_restart(int'(PHC_REF_PER_BANK), 1'b0);
-      "restart_srx_pb_hot": rt_switch_restart(int'(PHC_REF_PER_BANK), 1'b1);
-      "restart_srx_ab_cool": rt_switch_restart(int'(PHC_REF_ALL_BANK), 1'b0);
-      "restart_srx_ab_hot": rt_switch_restart(int'(PHC_REF_ALL_BANK), 1'b1);
-      "restart_reset_cool": rt_reset_restart(1'b0);
-      "restart_reset_hot": rt_reset_restart(1'b1);
-      "pd_cont_off_zero_ab": rt_pd_continuous(int'(PHC_REF_ALL_BANK), 0);
-      "pd_cont_off_neg_ab": rt_pd_continuous(int'(PHC_REF_ALL_BANK), -2);
-      "pd_cont_off_zero_pb": rt_pd_continuous(int'(PHC_REF_PER_BANK), 0);
-      "pd_cont_off_neg_pb": rt_pd_continuous(int'(PHC_REF_PER_BANK), -2);
-      "cover_debt_at_bound": rt_cover_debt_at_bound();
+      "restart_srx_pb_cool": fork rt_switch_restart(int'(PHC_REF_PER_BANK), 1'b0); join
+      "restart_srx_pb_hot": fork rt_switch_restart(int'(PHC_REF_PER_BANK), 1'b1); join
+      "restart_srx_ab_cool": fork rt_switch_restart(int'(PHC_REF_ALL_BANK), 1'b0); join
+      "restart_srx_ab_hot": fork rt_switch_restart(int'(PHC_REF_ALL_BANK), 1'b1); join
+      "restart_reset_cool": fork rt_reset_restart(1'b0); join
+      "restart_reset_hot": fork rt_reset_restart(1'b1); join
+      "pd_cont_off_zero_ab": fork rt_pd_continuous(int'(PHC_REF_ALL_BANK), 0); join
+      "pd_cont_off_neg_ab": fork rt_pd_continuous(int'(PHC_REF_ALL_BANK), -2); join
+      "pd_cont_off_zero_pb": fork rt_pd_continuous(int'(PHC_REF_PER_BANK), 0); join
+      "pd_cont_off_neg_pb": fork rt_pd_continuous(int'(PHC_REF_PER_BANK), -2); join
+      "cover_debt_at_bound": fork rt_cover_debt_at_bound(); join
       default: found = 1'b0;
     endcase
   endtask

@@ -104,9 +104,9 @@
   task automatic review_tests(string name, output bit found);
     found = 1'b1;
     case (name)
-      "review_reset_at_ack0": rv_reset_at_ack(0);
-      "review_reset_at_ack2": rv_reset_at_ack(2);
-      "review_switch_debt": rv_switch_debt(150);
+      "review_reset_at_ack0": fork rv_reset_at_ack(0); join
+      "review_reset_at_ack2": fork rv_reset_at_ack(2); join
+      "review_switch_debt": fork rv_switch_debt(150); join
       default: found = 1'b0;
     endcase
   endtask

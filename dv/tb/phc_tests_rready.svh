@@ -465,9 +465,9 @@
   task automatic rready_tests(string name, output bit found);
     found = 1'b1;
     case (name)
-      "rready_low_writes": test_rready_low_writes();
-      "rready_low_promoted_allbank": test_rready_low_promoted_allbank();
-      "rready_low_promoted_perbank": test_rready_low_promoted_perbank();
+      "rready_low_writes": fork test_rready_low_writes(); join
+      "rready_low_promoted_allbank": fork test_rready_low_promoted_allbank(); join
+      "rready_low_promoted_perbank": fork test_rready_low_promoted_perbank(); join
       default: found = 1'b0;
     endcase
   endtask

@@ -2132,23 +2132,23 @@
   task automatic sched_tests(string name, output bit found);
     found = 1'b1;
     case (name)
-      "ref_rowhit_hold": test_ref_rowhit_hold();
-      "idle_first_order": test_idle_first_order();
-      "ref_temp_mid_window": test_ref_temp_mid_window();
-      "wtr_after_refresh": test_wtr_after_refresh();
-      "write_b_readback_minbatch": test_write_b_readback_minbatch();
-      "write_flood_read": test_write_flood_read();
-      "promoted_miss": test_promoted_miss();
-      "promoted_read_write_stream": test_promoted_read_write_stream();
-      "write_starve_turnaround": test_write_starve_turnaround();
-      "promoted_read_bg_stream": test_promoted_read_bg_stream();
-      "ref_hot_max_wait": test_ref_hot_max_wait();
-      "ref_rounding": test_ref_rounding();
-      "idle_first_trfcpb": test_idle_first_trfcpb();
-      "refresh_counters_match": test_refresh_counters_match();
-      "ref_claim_saturated": test_ref_claim_saturated();
-      "min_batch_length": test_min_batch_length();
-      "ref_close_earliest": test_ref_close_earliest();
+      "ref_rowhit_hold": fork test_ref_rowhit_hold(); join
+      "idle_first_order": fork test_idle_first_order(); join
+      "ref_temp_mid_window": fork test_ref_temp_mid_window(); join
+      "wtr_after_refresh": fork test_wtr_after_refresh(); join
+      "write_b_readback_minbatch": fork test_write_b_readback_minbatch(); join
+      "write_flood_read": fork test_write_flood_read(); join
+      "promoted_miss": fork test_promoted_miss(); join
+      "promoted_read_write_stream": fork test_promoted_read_write_stream(); join
+      "write_starve_turnaround": fork test_write_starve_turnaround(); join
+      "promoted_read_bg_stream": fork test_promoted_read_bg_stream(); join
+      "ref_hot_max_wait": fork test_ref_hot_max_wait(); join
+      "ref_rounding": fork test_ref_rounding(); join
+      "idle_first_trfcpb": fork test_idle_first_trfcpb(); join
+      "refresh_counters_match": fork test_refresh_counters_match(); join
+      "ref_claim_saturated": fork test_ref_claim_saturated(); join
+      "min_batch_length": fork test_min_batch_length(); join
+      "ref_close_earliest": fork test_ref_close_earliest(); join
       default: found = 1'b0;
     endcase
   endtask

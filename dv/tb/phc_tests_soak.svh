@@ -745,28 +745,28 @@
   task automatic soak_tests(string name, output bit found);
     found = 1'b1;
     case (name)
-      "soak_switch_traffic": test_soak_switch_traffic();
-      "soak_refresh_modes": test_soak_refresh_modes();
-      "soak_power_states": test_soak_power_states();
-      "soak_everything": test_soak_everything();
-      "soak_pd_hysteresis": test_soak_pd_hysteresis(int'(PHC_REF_PER_BANK), 4, 4, -4, int'(point));
-      "soak_pd_cont_off_zero": test_soak_pd_hysteresis(int'(PHC_REF_ALL_BANK), 3, 3, 0, 2);
-      "soak_tight_units": test_soak_tight_units();
+      "soak_switch_traffic": fork test_soak_switch_traffic(); join
+      "soak_refresh_modes": fork test_soak_refresh_modes(); join
+      "soak_power_states": fork test_soak_power_states(); join
+      "soak_everything": fork test_soak_everything(); join
+      "soak_pd_hysteresis": fork test_soak_pd_hysteresis(int'(PHC_REF_PER_BANK), 4, 4, -4, int'(point)); join
+      "soak_pd_cont_off_zero": fork test_soak_pd_hysteresis(int'(PHC_REF_ALL_BANK), 3, 3, 0, 2); join
+      "soak_tight_units": fork test_soak_tight_units(); join
       "soak_power_states_off_nonneg": begin
         soak_off_min = 0;
-        test_soak_power_states();
+        fork test_soak_power_states(); join
       end
       "soak_everything_off_nonneg": begin
         soak_off_min = 0;
-        test_soak_everything();
+        fork test_soak_everything(); join
       end
       "soak_power_states_off_pos": begin
         soak_off_min = 1;
-        test_soak_power_states();
+        fork test_soak_power_states(); join
       end
       "soak_everything_off_pos": begin
         soak_off_min = 1;
-        test_soak_everything();
+        fork test_soak_everything(); join
       end
       default: found = 1'b0;
     endcase

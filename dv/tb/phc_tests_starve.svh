@@ -360,18 +360,18 @@
   task automatic starve_tests(string name, output bit found);
     found = 1'b1;
     case (name)
-      "starve_read_min1": test_starve_read_min1();
-      "starve_read_min0": test_starve_read_min0();
-      "starve_read_wtr": test_starve_read_wtr();
-      "starve_write_min1": test_starve_write_min1();
-      "starve_read_older_writes": test_starve_read_older_writes();
-      "starve_write_older_reads": test_starve_write_older_reads();
-      "starve_read_older_misses": test_starve_read_older_misses();
-      "starve_write_older_misses": test_starve_write_older_misses();
-      "starve_read_older_misses_hits": test_starve_read_older_misses_hits();
-      "starve_write_older_misses_hits": test_starve_write_older_misses_hits();
-      "starve_read_older_misses_slow": test_starve_read_older_misses_slow();
-      "starve_write_older_misses_slow": test_starve_write_older_misses_slow();
+      "starve_read_min1": fork test_starve_read_min1(); join
+      "starve_read_min0": fork test_starve_read_min0(); join
+      "starve_read_wtr": fork test_starve_read_wtr(); join
+      "starve_write_min1": fork test_starve_write_min1(); join
+      "starve_read_older_writes": fork test_starve_read_older_writes(); join
+      "starve_write_older_reads": fork test_starve_write_older_reads(); join
+      "starve_read_older_misses": fork test_starve_read_older_misses(); join
+      "starve_write_older_misses": fork test_starve_write_older_misses(); join
+      "starve_read_older_misses_hits": fork test_starve_read_older_misses_hits(); join
+      "starve_write_older_misses_hits": fork test_starve_write_older_misses_hits(); join
+      "starve_read_older_misses_slow": fork test_starve_read_older_misses_slow(); join
+      "starve_write_older_misses_slow": fork test_starve_write_older_misses_slow(); join
       default: found = 1'b0;
     endcase
   endtask
