@@ -85,7 +85,7 @@ and passes in the current tree. The known issues of the README carry every row t
        seen low. It used to reset low, and a request rose two cycles after the release against the
        acknowledge of the switch that the reset cut, which was taken as the grant when its point was 0.
      - ``reset_at_point1``, ``reset_at_point2``, ``reset_in_srx``, ``reset_in_handshake``;
-       ``review_reset_at_ack0`` and ``review_reset_at_ack2`` (reset while the acknowledge of a switch to
+       ``reset_stale_ack_point0`` and ``reset_stale_ack_point2`` (reset while the acknowledge of a switch to
        point 0 or 2 is held for 150 to 300 cycles), which show no request while it is high and a new clock
        change before initialization completes
      - passes
@@ -265,7 +265,7 @@ recorded here in the same form.
        cycle left a debt of one through self-refresh, and that refresh was dropped at the configuration load.
      - high
      - The power unit drops the run of the refresh engines in the cycle that completes the drain.
-     - ``review_switch_debt`` (150 switches at the active point with the halved interval, DEBT read in
+     - ``drain_debt_in_self_refresh`` (150 switches at the active point with the halved interval, DEBT read in
        self-refresh)
      - passes
    * - D10
@@ -327,7 +327,7 @@ recorded here in the same form.
        prevent, and otherwise the hold is released. No request can issue in the deciding cycle, and the
        tracker counts a pulled-in REF issued there before PREA. The run stops from the cycle after
        completion.
-     - ``review_switch_debt``, in which 4 (seed 403) and 9 (seed 404) drains resume after the stopped
+     - ``drain_debt_in_self_refresh``, in which 4 (seed 403) and 9 (seed 404) drains resume after the stopped
        cycle; the switch, power-down, reset, refresh and soak tests; hold and freeze assertions of the power
        unit checker and the stopped-debt assertions of the refresh checker
      - passes
@@ -354,7 +354,7 @@ recorded here in the same form.
      - Each queue registers the summary against the other queue's first or second entry, the second
        when the other queue's head issues, as the head's age flag does. The choice ends at the summary
        register, so the pick still reads registered state only.
-     - ``probe_promo_older_hit_rd`` (seed 931) and ``probe_promo_older_hit_wr`` (seed 932), which failed
+     - ``promoted_read_older_write_hit`` (seed 931) and ``promoted_write_older_read_hit`` (seed 932), which failed
        on the earlier design; the older-hit assertions of the scheduler checker in every test
      - passes
    * - D17
@@ -366,7 +366,7 @@ recorded here in the same form.
        unit in its registered busy flags of that cycle. A withheld request stays pending and counts
        neither as a REF nor as a pull-in. Urgent requests are granted as before, so the debt bound and
        the forced-close bound keep their proofs.
-     - ``probe_ref_idle_queued`` (seed 933), which failed on the earlier design; the opportunistic-grant
+     - ``withheld_read_at_refpb`` (seed 933), which failed on the earlier design; the opportunistic-grant
        assertion of the scheduler checker in every test; the refresh proofs (``make formal``)
      - passes
    * - D18
@@ -377,7 +377,7 @@ recorded here in the same form.
      - The engine withdraws an opportunistic request once its bank, or any bank for REFab, has a queued
        unit, and picks again from the idle candidates. The request-hold rule of the refresh checker and
        of the claim proof allows that withdrawal and no other.
-     - ``probe4_withheld_faw_reads_order1`` (seed 953), whose idle-first check failed on the earlier
+     - ``withheld_faw_reads_idle_first`` (seed 953), whose idle-first check failed on the earlier
        design and passes; its withheld-sample count still fails (Known issues)
      - passes
    * - D19

@@ -317,8 +317,8 @@ Gate-level checks
 ``make gate-sim`` reads the cell functions from the ASAP7 liberty files that synthesis used, flattens them
 into the netlist and writes a simulation netlist to ``build/gate_sim``. Verilator runs one top-level test on
 it (``GATE_TEST``, ``smoke`` by default, seed ``GATE_SEED``) with the RAM macro's model. The bound checkers
-name RTL modules and are left out, and so are the claim checker, the cover points and the probe tests, which
-read unit internals that the netlist does not keep. A test that needs one of them fails in that build. The run passes ``+FULL_RESET_HOLD``, so the test keeps INIT.RESET_HOLD at
+name RTL modules and are left out, and so are the claim checker, the cover points and the tests that read
+unit internals, which the netlist does not keep. A test that needs one of them fails in that build. The run passes ``+FULL_RESET_HOLD``, so the test keeps INIT.RESET_HOLD at
 its reset value of 66,667 cycles and the device model checks that hold on the netlist.
 
 ``make gate-x`` runs the netlist in Icarus with the PDK's own Verilog cell models and

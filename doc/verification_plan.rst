@@ -243,7 +243,7 @@ Clocking, reset and initialization
      - ``reset_at_point1``, ``reset_at_point2``, ``mrs_values``
      - ``cg_phy_row`` (MRS)
    * - Stale acknowledge of a cut handshake never taken as a grant, and no request while it is high
-     - ``reset_in_handshake``, ``review_reset_at_ack0``, ``review_reset_at_ack2``
+     - ``reset_in_handshake``, ``reset_stale_ack_point0``, ``reset_stale_ack_point2``
      - ``cg_fpu_reset.cp_state.init_clock``, ``sr_clock``
    * - Reset in every sequencer state, then a write and a read checked
      - ``cover_reset_states``, ``reset_in_srx``
@@ -259,8 +259,8 @@ A test that is not about initialization writes INIT.RESET_HOLD = 100 cycles, ins
 of any 20-bit value, right after the release of ``rst_n``. The clock generator holds back its acknowledge of
 the initialization handshake until that write has completed, so the grant loads the short hold in place of
 the 66,667 cycles of the reset value. These tests keep the reset value: ``reset_mid_traffic``,
-``reset_in_srx``, ``reset_at_point1``, ``reset_at_point2``, ``reset_in_handshake``, ``review_reset_at_ack0``,
-``review_reset_at_ack2``, ``restart_reset_cool``, ``restart_reset_hot``, ``cover_reset_states``,
+``reset_in_srx``, ``reset_at_point1``, ``reset_at_point2``, ``reset_in_handshake``, ``reset_stale_ack_point0``,
+``reset_stale_ack_point2``, ``restart_reset_cool``, ``restart_reset_hot``, ``cover_reset_states``,
 ``regs_reset_values``, ``regs_header`` and ``regs_first_cycle``. A reset returns INIT to its reset value, so
 the testbench's reset task writes the short hold again before the acknowledge in a test that uses it.
 ``cover_reset_states`` writes 200 cycles in this way after each of its own resets, and the other tests above
@@ -443,7 +443,7 @@ Refresh
        (``make formal``)
      - ``cg_ref_debt`` (P reached with P above one)
    * - Opportunistic refresh only when the target is idle, pull-in counted
-     - ``refresh_counters_match``, ``regs_counters``, ``probe_ref_idle_queued``
+     - ``refresh_counters_match``, ``regs_counters``, ``withheld_read_at_refpb``
      - ``cg_ref_command``
    * - Claim at max(P − 1, 1) or in continuous mode, REFWAIT, forced close, PRE or PREA then REF
      - ``ref_rowhit_hold``, ``ref_hot_max_wait``, ``insert_race``, progress proofs (``make formal``, tasks
@@ -478,10 +478,10 @@ Refresh
        or the other batch), the claim then served within the debt bound, idle candidates still refreshed
        in idle-first order, power-down and a switch drain reached from a withheld REF, P, pull-in and
        continuous thresholds at their limits
-     - ``probe4_withheld_rc_order0``, ``probe4_withheld_rc_order1``, ``probe4_withheld_faw_order1``,
-       ``probe4_withheld_faw_reads_order1``, ``probe4_withheld_rrd_order0``, ``probe4_withheld_batch_order1``,
-       ``probe4_allbank_busy``,
-       ``probe4_pending_pd``, ``probe4_pending_drain``, ``probe4_limits``
+     - ``withheld_rc_fixed``, ``withheld_rc_idle_first``, ``withheld_faw_idle_first``,
+       ``withheld_faw_reads_idle_first``, ``withheld_rrd_fixed``, ``withheld_batch_idle_first``,
+       ``withheld_all_bank``,
+       ``withheld_power_down``, ``withheld_switch_drain``, ``withheld_limits``
      -
 
 The withheld tests judge the refresh engine from the ports alone. A bank counts as queued over a span
@@ -490,7 +490,7 @@ with the polled DEBT, plus the ticks that can fall between the poll and the REF,
 continuous mode possibly on. Each test counts the DEBT samples in which a REF was permitted, the debt was
 below the claim level and the target was queued and closed, and fails if there are none.
 
-``probe4_pending_drain`` starts each trial only after every write of its busy bank has taken its column
+``withheld_switch_drain`` starts each trial only after every write of its busy bank has taken its column
 command, because the B response comes at posting and an idle port can still leave units in the write
 queue. With at most two units of that bank in the block at the CTRL write, each a row miss, SRE must
 follow the CTRL write within 3 × tRC + (P + 2) × tRFCpb + 200 cycles.
@@ -593,7 +593,7 @@ Frequency switch and power states
      - ``switch_all_pairs``, ``cover_switch_pairs``, ``switch_new_table``
      - ``cg_fpu_switch``
    * - Drain with refresh running, debt paid before PREA and SRE, no tick from the completing cycle
-     - ``switch_with_debt``, ``cover_switch_pairs``, ``review_switch_debt``, ``drain_tick_*``
+     - ``switch_with_debt``, ``cover_switch_pairs``, ``drain_debt_in_self_refresh``, ``drain_tick_*``
      - ``cg_fpu_switch`` (owed), ``cg_drain_tick``
    * - Port frozen between units, partial bursts kept, R and B flowing
      - ``switch_long_burst``, ``switch_copy_engine``
@@ -629,7 +629,7 @@ Scheduler and read return path
      - ``cg_sch_issue``
    * - Promoted PRE waits for the other queue's older hits, also in the cycle after the head ahead of it
        issues
-     - ``probe_promo_older_hit_rd``, ``probe_promo_older_hit_wr``
+     - ``promoted_read_older_write_hit``, ``promoted_write_older_read_hit``
      -
    * - Insert in the cycle of an RDA, ACT or PRE to its bank
      - ``insert_race``
@@ -829,10 +829,10 @@ the case happened are listed here.
        ``cover_irf_full``
      - ``cg_rrp_event.cp_kind.irf_full_pc0``, ``irf_full_pc1``
    * - D16
-     - ``probe_promo_older_hit_rd``, ``probe_promo_older_hit_wr``
+     - ``promoted_read_older_write_hit``, ``promoted_write_older_read_hit``
      -
    * - D17
-     - ``probe_ref_idle_queued``
+     - ``withheld_read_at_refpb``
      -
 
 Known weaknesses

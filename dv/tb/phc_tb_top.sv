@@ -401,7 +401,7 @@ module phc_tb_top;
     if ($test$plusargs("FULL_RESET_HOLD")) return 1'b1;
     case (name)
       "reset_mid_traffic", "reset_in_srx", "reset_at_point1", "reset_at_point2", "reset_in_handshake",
-          "review_reset_at_ack0", "review_reset_at_ack2", "restart_reset_cool", "restart_reset_hot",
+          "reset_stale_ack_point0", "reset_stale_ack_point2", "restart_reset_cool", "restart_reset_hot",
           "cover_reset_states", "regs_reset_values", "regs_header", "regs_first_cycle":
       return 1'b1;
       default: return 1'b0;
@@ -1286,19 +1286,16 @@ module phc_tb_top;
   `include "phc_tests_regs.svh"
   `include "phc_tests_age.svh"
   `include "phc_tests_cover.svh"
-  `include "phc_tests_review.svh"
   `include "phc_tests_starve.svh"
   `include "phc_tests_soak.svh"
   `include "phc_tests_retention.svh"
   `include "phc_tests_drain.svh"
   `include "phc_tests_rready.svh"
-  `include "phc_tests_probe4.svh"
+  `include "phc_tests_withheld.svh"
 
   // these read unit internals, which the gate-level netlist does not keep
 `ifndef PHC_GATE
-  `include "phc_tests_probe.svh"
-  `include "phc_tests_probe2.svh"
-  `include "phc_tests_probe3.svh"
+  `include "phc_tests_read_order.svh"
   `include "phc_tests_claim.svh"
   `include "phc_claim_check.svh"
 `endif
@@ -1369,17 +1366,14 @@ module phc_tb_top;
         if (!found) regs_tests(test_name, found);
         if (!found) age_tests(test_name, found);
         if (!found) cover_tests(test_name, found);
-        if (!found) review_tests(test_name, found);
         if (!found) starve_tests(test_name, found);
         if (!found) soak_tests(test_name, found);
         if (!found) retention_tests(test_name, found);
         if (!found) drain_tests(test_name, found);
         if (!found) rready_tests(test_name, found);
-        if (!found) probe4_tests(test_name, found);
+        if (!found) withheld_tests(test_name, found);
 `ifndef PHC_GATE
-        if (!found) probe_tests(test_name, found);
-        if (!found) probe2_tests(test_name, found);
-        if (!found) probe3_tests(test_name, found);
+        if (!found) read_order_tests(test_name, found);
         if (!found) claim_tests(test_name, found);
 `endif
         if (!found) fail($sformatf("unknown test %s", test_name));

@@ -1,5 +1,6 @@
   localparam int DR_LATE_SPAN = 40;
   localparam int DR_STREAM_BURSTS = 8;
+  localparam int DR_SWITCH_LIMIT = 20000;
 
   // self-refresh and freeze monitor
   longint dr_srx_at;
@@ -212,6 +213,54 @@
     wait_idle();
   endtask
 
+  // debt read in self-refresh across many switches
+
+  // Config reloads at the active point with the halved interval, so that a refresh tick often
+  // lands near the end of the drain. Without pull-in an idle block sits at debt zero. From the
+  // completion of the drain until the end of the switch the interval is stopped and both debts
+  // stay at zero or below, so DEBT must never read above zero while STATUS.SR is set.
+  task automatic dr_debt_in_self_refresh(int switches);
+    bit [31:0] status;
+    bit [31:0] debt;
+    int waited;
+    int seen_sr = 0;
+    int positive = 0;
+    set_refresh(int'(PHC_REF_PER_BANK), 1, 8, 0, 1, 6, 1);
+    load_refresh(int'(PHC_REF_PER_BANK), 8);
+    temp_hot = 1'b1;
+    repeat (200) @(posedge clk);
+    for (int round = 0; round < switches; round++) begin
+      apb_write(PHC_R_CTRL, 32'h100);
+      waited = 0;
+      do begin
+        apb_read(PHC_R_STATUS, status);
+        waited++;
+      end while (!status[5] && status[3] && waited < DR_SWITCH_LIMIT);
+      if (status[5]) begin
+        seen_sr++;
+        apb_read(PHC_R_DEBT, debt);
+        if ((!debt[4] && debt[4:0] != 5'd0) || (!debt[12] && debt[12:8] != 5'd0)) begin
+          positive++;
+          $display("[%0d] switch %0d: DEBT %h in self-refresh", cycle_count, round, debt);
+        end
+      end
+      waited = 0;
+      do begin
+        repeat (8) @(posedge clk);
+        apb_read(PHC_R_STATUS, status);
+        waited++;
+      end while (status[3] && waited < DR_SWITCH_LIMIT);
+      check(!status[3], $sformatf("switch %0d did not finish", round));
+      repeat ($urandom_range(80, 1)) @(posedge clk);
+    end
+    temp_hot = 1'b0;
+    check(seen_sr > switches / 2, $sformatf("self-refresh seen in %0d of %0d switches", seen_sr,
+                                             switches));
+    check(positive == 0, $sformatf(
+          "DEBT above zero in self-refresh after %0d of %0d switches", positive, seen_sr));
+  endtask
+
+
   task automatic drain_tests(string name, output bit found);
     found = 1'b1;
     pw_checks_on = 1'b1;
@@ -227,6 +276,7 @@
       "drain_tick_ab_hot_post": fork dr_tick_edge(int'(PHC_REF_ALL_BANK), 1'b1, 1'b0); join
       "drain_pd_race": fork dr_pd_race(); join
       "drain_back_to_back": fork dr_back_to_back(); join
+      "drain_debt_in_self_refresh": fork dr_debt_in_self_refresh(150); join
       default: begin
         found = 1'b0;
         pw_checks_on = 1'b0;

@@ -1176,6 +1176,195 @@
             "point %0d: no claim raised in a power-down entered at debt -1", target));
   endtask
 
+  // reset cuts a switch while the clock generator still holds its acknowledge
+
+  localparam int STALE_ACK_WAIT_LIMIT = 20000;
+
+  // Each cycle from the release of the internal reset until the stale acknowledge falls, a high
+  // request counts as a request raised against it.
+  task automatic pw_watch_stale_ack(output int raised, output int changes_before);
+    changes_before = int'(u_clkgen.changes);
+    raised = 0;
+    wait (!rst_n);
+    wait (rst_n);
+    repeat (2) @(posedge clk);
+    while (clk_ack === 1'b1) begin
+      @(posedge clk);
+      if (clk_req === 1'b1) raised++;
+    end
+  endtask
+
+  task automatic pw_reset_stale_ack(int target);
+    int waited = 0;
+    int raised;
+    int changes_before;
+
+    // the acknowledge stays high for 150 to 300 cycles after the request falls
+    u_clkgen.set_delay(150, 300);
+    traffic.random_windows(3, 32'h1_0000);
+    backpressure(20, 80);
+    start_generator(10, 1);
+    repeat (1000) @(posedge clk);
+    stop_generator();
+    wait_idle();
+
+    apb_write(PHC_R_CTRL, 32'h100 | 32'(target));
+    while (clk_ack !== 1'b1 && waited < STALE_ACK_WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(clk_ack === 1'b1 && clk_ack_point == 2'(target), $sformatf(
+          "no acknowledge for point %0d during the switch", target));
+
+    fork
+      reset_pulse();
+      pw_watch_stale_ack(raised, changes_before);
+    join
+    check(raised == 0, $sformatf(
+          "clk_req high for %0d cycles after reset while the stale clk_ack of point %0d was high",
+          raised, target));
+    wait_init();
+    check(int'(u_clkgen.changes) > changes_before, $sformatf(
+          "initialization completed on the stale acknowledge of point %0d (no new clock change)",
+          target));
+
+    u_clkgen.set_delay(10, 60);
+    backpressure(20, 80);
+    run_bursts(200, 10, 1);
+    wait_idle();
+  endtask
+
+  // power-state spacings of a switch, read off the bus
+
+  localparam int SPACING_RP[3] = '{11, 7, 5};
+  localparam int SPACING_MRD[3] = '{6, 4, 3};
+  localparam int SPACING_CKESR[3] = '{9, 5, 3};
+
+  function automatic longint sched_next(int pc, int kind, longint from);
+    foreach (sched_log[i])
+      if (sched_log[i].cycle > from && sched_log[i].pc == pc && sched_log[i].kind == kind)
+        return sched_log[i].cycle;
+    return SCHED_NONE;
+  endfunction
+
+  // The switch issues PREA with every bank already closed, so the device model, which times tRP
+  // only from banks a PREA closes, does not see the PREA to SRE spacing. The bus log is checked
+  // against the tables here instead: SRE exactly tRP after PREA and SRX at least tCKESR after SRE,
+  // both of the old table, then MR0 exactly tXS after SRX and each MRS exactly tMRD after the one
+  // before, of the new table (Interface specification, Timing rules).
+  task automatic pw_switch_command_spacing();
+    phc_dev_pkg::phc_timing_t t[3];
+    int order[4] = '{1, 2, 0, 0};
+
+    set_refresh(int'(PHC_REF_OFF), 1, 8, 4, 0, 6, 1);
+    dev_refresh_cfg(int'(PHC_REF_OFF), 8);
+    for (int p = 0; p < 3; p++) begin
+      t[p] = phc_dev_pkg::reset_table(p);
+      t[p].rp = SPACING_RP[p];
+      t[p].mrd = SPACING_MRD[p];
+      t[p].ckesr = SPACING_CKESR[p];
+      program_table(p, t[p]);
+    end
+    switch_point(int'(point));
+    repeat (50) @(posedge clk);
+
+    foreach (order[i]) begin
+      int from = int'(point);
+      int to = order[i];
+      longint first[2];
+      sched_log.delete();
+      sched_log_on = 1'b1;
+      switch_point(to);
+      repeat (20) @(posedge clk);
+      sched_log_on = 1'b0;
+
+      for (int pc = 0; pc < 2; pc++) begin
+        longint prea = sched_next(pc, int'(PHC_ROW_PREA), 0);
+        longint sre = sched_next(pc, int'(PHC_ROW_SRE), prea);
+        longint srx = sched_next(pc, int'(PHC_ROW_SRX), sre);
+        longint mrs = sched_next(pc, int'(PHC_ROW_MRS), srx);
+        string label = $sformatf("switch_command_spacing %0d to %0d pc%0d", from, to, pc);
+        $display("%s: PREA %0d, SRE %0d, SRX %0d, MR0 %0d", label, prea, sre, srx, mrs);
+        first[pc] = prea;
+        if (prea == SCHED_NONE || sre == SCHED_NONE || srx == SCHED_NONE || mrs == SCHED_NONE) begin
+          fail($sformatf("%s: PREA, SRE, SRX or MRS missing from the log", label));
+          continue;
+        end
+        check(sre - prea == longint'(t[from].rp), $sformatf(
+              "%s: SRE %0d cycles after PREA, tRP of point %0d is %0d", label, sre - prea, from,
+              t[from].rp));
+        check(srx - sre >= longint'(t[from].ckesr), $sformatf(
+              "%s: SRX %0d cycles after SRE, tCKESR of point %0d is %0d", label, srx - sre, from,
+              t[from].ckesr));
+        check(mrs - srx == longint'(t[to].xs), $sformatf(
+              "%s: MR0 %0d cycles after SRX, tXS of point %0d is %0d", label, mrs - srx, to,
+              t[to].xs));
+        for (int k = 1; k < PHC_MR_NUM; k++) begin
+          longint next = sched_next(pc, int'(PHC_ROW_MRS), mrs);
+          check(next != SCHED_NONE && next - mrs == longint'(t[to].mrd), $sformatf(
+                "%s: MR%0d %0d cycles after MR%0d, tMRD of point %0d is %0d", label, k,
+                next - mrs, k - 1, to, t[to].mrd));
+          mrs = next;
+        end
+      end
+      check(first[0] == first[1], $sformatf(
+            "switch_command_spacing %0d to %0d: PREA at %0d on PC0 and %0d on PC1", from, to,
+            first[0], first[1]));
+    end
+  endtask
+
+`ifndef PHC_GATE
+  // power-down exit on the bus, with the power unit's own state read before it, which the
+  // gate-level netlist does not keep
+
+  // A read arrives during power-down long after PDE. PDX follows, and the read's ACT must come
+  // exactly tXP after PDX because nothing else holds it (Interface specification, Timing rules and
+  // Idle power-down).
+  task automatic pw_pd_exit_txp();
+    phc_dev_pkg::phc_timing_t t = phc_dev_pkg::reset_table(int'(point));
+    int pc = $urandom_range(1);
+    int row = $urandom_range(100, 30000);
+    phc_axi_burst read;
+    longint pde;
+    longint pdx;
+    longint act;
+    string label = "pd_exit_txp";
+
+    t.xp = 12;
+    t.pd = 6;
+    set_refresh(int'(PHC_REF_OFF), 1, 8, 4, 0, 6, 1);
+    dev_refresh_cfg(int'(PHC_REF_OFF), 8);
+    program_table(int'(point), t);
+    apb_write(PHC_R_PD, 32'h1 | 32'd4 << 16);
+    switch_point(int'(point));
+    backpressure(0, 100);
+    repeat (200) @(posedge clk);
+
+    // the PDE lies before the log, so only its state is checked here
+    check(u_dut.u_fpu.phc_fpu_pd, $sformatf("%s: not in power-down before the read", label));
+    sched_log.delete();
+    sched_log_on = 1'b1;
+    read = unit_burst(1'b0, 8'd5, mode0_addr(pc, 2, 1, row, 3));
+    queue_burst(read);
+    await(read);
+    wait_idle();
+    repeat (20) @(posedge clk);
+    sched_log_on = 1'b0;
+    apb_write(PHC_R_PD, 32'h0);
+
+    pdx = sched_next(pc, int'(PHC_ROW_PDX), 0);
+    act = sched_next(pc, int'(PHC_ROW_ACT), pdx);
+    pde = sched_next(pc, int'(PHC_ROW_PDE), act);
+    $display("%s: pc %0d, PDX %0d, ACT %0d, next PDE %0d, AR at %0d", label, pc, pdx, act, pde,
+             read.hs_time);
+    check(pdx != SCHED_NONE && act != SCHED_NONE, $sformatf("%s: PDX or ACT missing from the log",
+                                                             label));
+    check(act - pdx == longint'(t.xp), $sformatf("%s: ACT %0d cycles after PDX, tXP is %0d", label,
+                                                 act - pdx, t.xp));
+    check(read.done && !read.bad, $sformatf("%s: %s", label, read.describe()));
+  endtask
+`endif
+
   task automatic power_tests(string name, output bit found);
     found = 1'b1;
     pw_checks_on = 1'b1;
@@ -1202,6 +1391,12 @@
       "pd_claim_point1": fork pw_pd_claim(1); join
       "pd_claim_point2": fork pw_pd_claim(2); join
       "pd_claim_point2_pullin1": fork pw_pd_claim(2, 1); join
+      "reset_stale_ack_point0": fork pw_reset_stale_ack(0); join
+      "reset_stale_ack_point2": fork pw_reset_stale_ack(2); join
+      "switch_command_spacing": fork pw_switch_command_spacing(); join
+`ifndef PHC_GATE
+      "pd_exit_txp": fork pw_pd_exit_txp(); join
+`endif
       default: begin
         found = 1'b0;
         pw_checks_on = 1'b0;

@@ -1275,6 +1275,156 @@
     end
   endtask
 
+`ifndef PHC_GATE
+  // register events against a clear in the same cycle, seen on the register file's set and clear
+  // inputs, which the gate-level netlist does not keep
+
+  localparam longint CLEAR_RACE_LIMIT = 40_000;
+
+  // event flags seen at each falling edge, so that a flag high at edge n acts at the next rising edge
+  bit clear_race_watch;
+  longint clear_race_edge;
+  longint clear_race_access_edge;
+  bit [1:0] clear_race_refpb[longint];
+  bit [1:0] clear_race_pullin[longint];
+
+  always @(negedge clk) begin
+    clear_race_edge++;
+    if (apb.psel && apb.penable) clear_race_access_edge = clear_race_edge;
+    if (clear_race_watch) begin
+      clear_race_refpb[clear_race_edge] = u_dut.phc_ref_cnt_refpb;
+      clear_race_pullin[clear_race_edge] = u_dut.phc_ref_cnt_pullin;
+    end
+  end
+
+  function automatic int clear_race_events(ref bit [1:0] flags[longint], input bit pc,
+                                       longint from, longint to);
+    int count = 0;
+    for (longint n = from; n <= to; n++) if (flags.exists(n) && flags[n][pc]) count++;
+    return count;
+  endfunction
+
+  // Counters are cleared by CNT_CTRL writes whose access phases follow each other every second cycle,
+  // until a REFpb of PC0 lands in the cycle of a clear. That event must not be counted (Register map,
+  // Counter registers). The REFPB and PULLIN counters of both pseudo-channels are then read at known
+  // edges and compared with the events seen since the clear. The read data is taken before the rising
+  // edge that ends the access, so it holds every event up to the falling edge before the access.
+  task automatic regs_test_counter_clear_race();
+    bit hit = 1'b0;
+    longint clear_edge;
+    longint waited = 0;
+    bit [11:0] addr;
+    bit [31:0] value;
+    longint access_edge;
+    int expected;
+
+    backpressure(0, 100);
+    wait_idle();
+    clear_race_refpb.delete();
+    clear_race_pullin.delete();
+    clear_race_watch = 1'b1;
+    @(negedge clk);
+    while (!hit && waited < CLEAR_RACE_LIMIT) begin
+      regs_phase(1'b1, 1'b0, 1'b1, PHC_R_CNT_CTRL, 32'h1);
+      @(negedge clk);
+      regs_phase(1'b1, 1'b1, 1'b1, PHC_R_CNT_CTRL, 32'h1);
+      #1;
+      clear_edge = clear_race_edge;
+      hit = u_dut.phc_ref_cnt_refpb[0];
+      @(negedge clk);
+      waited += 2;
+    end
+    regs_phase(1'b0, 1'b0, 1'b0, 12'h0, 32'h0);
+    check(hit, $sformatf("regs_counter_clear_race: no REFpb of PC0 met a clear in %0d cycles", waited));
+    $display("regs_counter_clear_race: clear and REFpb of PC0 at edge %0d after %0d cycles", clear_edge,
+             waited);
+
+    for (int pc = 0; pc < 2; pc++) begin
+      for (int k = 0; k < 2; k++) begin
+        addr = 12'(32'(PHC_R_CNT_BASE) + 32'(PHC_R_CNT_STRIDE) * 32'(pc) +
+                   (k == 0 ? 32'(PHC_R_CNT_REFPB) : 32'(PHC_R_CNT_PULLIN)));
+        apb_read(addr, value);
+        access_edge = clear_race_access_edge;
+        expected = k == 0 ? clear_race_events(clear_race_refpb, 1'(pc), clear_edge + 1, access_edge - 1) :
+            clear_race_events(clear_race_pullin, 1'(pc), clear_edge + 1, access_edge - 1);
+        check(value == 32'(expected), $sformatf(
+              "regs_counter_clear_race: CNT%0d.%s reads %0d at edge %0d, %0d events after the clear at edge %0d",
+              pc, k == 0 ? "REFPB" : "PULLIN", value, access_edge, expected, clear_edge));
+      end
+    end
+    clear_race_watch = 1'b0;
+  endtask
+
+  // An orphan beat on PC0 is placed at offsets around an ERR write of 1 to ORPHAN_PC0. A set in the
+  // cycle of the clear, or later, leaves the bit set, and a set before it is cleared (Register map,
+  // Control and status). The set cycle is taken from the register file's own set input, and the
+  // offset that lands on the clear cycle must occur.
+  task automatic regs_test_err_clear_race();
+    bit coincided = 1'b0;
+    bit [31:0] value;
+    bit ready;
+    bit error;
+    bit [31:0] unused;
+
+    backpressure(0, 100);
+    wait_idle();
+    repeat (50) @(posedge clk);
+    for (int offset = -3; offset <= 3; offset++) begin
+      longint set_edge = -1;
+      longint clear_edge = -1;
+      bit expect_set;
+
+      regs_put(PHC_R_ERR, 32'hf, 4'hf);
+      regs_expect(PHC_R_ERR, 32'h0, $sformatf("regs_err_clear_race offset %0d: ERR before", offset));
+      @(negedge clk);
+
+      // beat forced at edge 5, its set acts after edge 7, clear access phase at edge 7 + offset
+      fork
+        begin
+          repeat (5) @(negedge clk);
+          force rdata_valid = 2'b01;
+          @(negedge clk);
+          release rdata_valid;
+        end
+        begin
+          repeat (6 + offset) @(negedge clk);
+          regs_phase(1'b1, 1'b0, 1'b1, PHC_R_ERR, 32'h1);
+          @(negedge clk);
+          regs_phase(1'b1, 1'b1, 1'b1, PHC_R_ERR, 32'h1);
+          regs_sample(ready, error, unused);
+          check(ready && !error, $sformatf(
+                "regs_err_clear_race offset %0d: clear ready %0d pslverr %0d", offset, ready, error));
+          @(negedge clk);
+          regs_phase(1'b0, 1'b0, 1'b0, 12'h0, 32'h0);
+        end
+        begin
+          repeat (16) begin
+            #1;
+            if (u_dut.u_regs.phc_regs_err_set[0] && set_edge < 0) set_edge = clear_race_edge;
+            if (u_dut.u_regs.phc_regs_err_clear[0] && clear_edge < 0) clear_edge = clear_race_edge;
+            @(negedge clk);
+          end
+        end
+      join
+      repeat (4) @(posedge clk);
+      apb_read(PHC_R_ERR, value);
+      expect_set = set_edge >= clear_edge;
+      if (set_edge == clear_edge) coincided = 1'b1;
+      $display("regs_err_clear_race: offset %0d, set at edge %0d, clear at edge %0d, ERR %h",
+               offset, set_edge, clear_edge, value);
+      check(set_edge >= 0 && clear_edge >= 0, $sformatf(
+            "regs_err_clear_race offset %0d: set or clear not seen", offset));
+      check(value[0] == expect_set, $sformatf(
+            "regs_err_clear_race offset %0d: ORPHAN_PC0 %0d with its set at edge %0d and the clear at edge %0d",
+            offset, value[0], set_edge, clear_edge));
+      check(value[3:1] == 3'b000, $sformatf(
+            "regs_err_clear_race offset %0d: ERR %h has other bits set", offset, value));
+    end
+    check(coincided, "regs_err_clear_race: no offset put the set in the cycle of the clear");
+    regs_put(PHC_R_ERR, 32'hf, 4'hf);
+  endtask
+`endif
+
   task automatic regs_tests(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1286,6 +1436,10 @@
       "regs_first_cycle": fork regs_test_first_cycle(); join
       "regs_header": fork regs_test_header(); join
       "regs_pullin_gap": fork regs_test_pullin_gap(); join
+`ifndef PHC_GATE
+      "regs_counter_clear_race": fork regs_test_counter_clear_race(); join
+      "regs_err_clear_race": fork regs_test_err_clear_race(); join
+`endif
       default: found = 1'b0;
     endcase
   endtask

@@ -2129,6 +2129,172 @@
                       26000, 20);
   endtask
 
+  // promoted head against the other queue's older hits
+
+  localparam int PROMOTED_SLOW_RCD = 200;
+  localparam int PROMOTED_CAP = 100;
+
+  function automatic longint sched_find(int pc, int kind, int bank, longint from);
+    foreach (sched_log[i]) begin
+      if (sched_log[i].cycle > from && sched_log[i].pc == pc && sched_log[i].kind == kind &&
+          sched_log[i].bank == bank)
+        return sched_log[i].cycle;
+    end
+    return SCHED_NONE;
+  endfunction
+
+  function automatic longint sched_find_col(int pc, bit write, int bank, longint from);
+    foreach (sched_log[i]) begin
+      int kind = sched_log[i].kind - SCHED_COL;
+      bit is_write = kind == int'(PHC_COL_WR) || kind == int'(PHC_COL_WRA);
+      if (sched_log[i].cycle > from && sched_log[i].pc == pc && sched_log[i].kind >= SCHED_COL &&
+          sched_log[i].bank == bank && is_write == write)
+        return sched_log[i].cycle;
+    end
+    return SCHED_NONE;
+  endfunction
+
+  // Two units of the head queue and one of the other queue, all on one pseudo-channel. The first
+  // head unit (bank 0) waits a long tRCD, so both head units pass the age cap behind it. The
+  // other-queue unit, queued between them, is activated on bank 4 while the head batch has no row
+  // command to make, and so holds a row hit there. The second head unit misses on bank 4. When
+  // the first issues, the second becomes the promoted head, and its PRE must wait for the hit that
+  // entered before it (Interface specification, Age cap), so bank 4 sees the other unit's column
+  // command before any PRE.
+  task automatic test_promoted_older_hit(bit write_head);
+    phc_dev_pkg::phc_timing_t t = sched_table();
+    string label = write_head ? "promoted_write_older_read_hit" : "promoted_read_older_write_hit";
+    int pc = $urandom_range(1);
+    int hit_bank = sched_bank(1, 0);
+    int row = $urandom_range(1000, 20000);
+    phc_axi_burst first;
+    phc_axi_burst between;
+    phc_axi_burst second;
+    longint other_act;
+    longint other_col;
+    longint first_col;
+    longint early_pre;
+
+    // slow column after ACT for the head queue only, quick row cycle elsewhere
+    if (write_head) t.rcd_wr = PROMOTED_SLOW_RCD;
+    else t.rcd_rd = PROMOTED_SLOW_RCD;
+    t.ras = 20;
+    t.rc = 30;
+    set_refresh(int'(PHC_REF_OFF), 1, 8, 4, 0, 6, 1);
+    dev_refresh_cfg(int'(PHC_REF_OFF), 8);
+    program_table(int'(point), t);
+    apb_write(PHC_R_SCH_WM, 32'd32 | 32'd8 << 8 | 32'd63 << 16);
+    apb_write(PHC_R_SCH_AGE, 32'(PROMOTED_CAP));
+    switch_point(int'(point));
+    backpressure(0, 100);
+    wait_idle();
+    repeat (50) @(posedge clk);
+
+    sched_log.delete();
+    sched_log_on = 1'b1;
+    first = unit_burst(write_head, 8'd1, mode0_addr(pc, 0, 0, row, 0));
+    between = unit_burst(!write_head, 8'd2, mode0_addr(pc, 1, 0, row + 1, 1));
+    second = unit_burst(write_head, 8'd3, mode0_addr(pc, 1, 0, row + 2, 2));
+    queue_burst(first);
+    while (!first.hs_done) @(posedge clk);
+    repeat (4) @(posedge clk);
+    queue_burst(between);
+    while (!between.hs_done) @(posedge clk);
+    repeat (40) @(posedge clk);
+    other_act = sched_find(pc, int'(PHC_ROW_ACT), hit_bank, 0);
+    queue_burst(second);
+    await(first);
+    await(between);
+    await(second);
+    wait_idle();
+    sched_log_on = 1'b0;
+
+    other_col = sched_find_col(pc, !write_head, hit_bank, other_act);
+    first_col = sched_find_col(pc, write_head, 0, 0);
+    early_pre = sched_find(pc, int'(PHC_ROW_PRE), hit_bank, other_act);
+    $display("%s: pc %0d, other ACT at %0d, first head column at %0d, other column at %0d, PRE at %0d",
+             label, pc, other_act, first_col, other_col, early_pre);
+    check(other_act != SCHED_NONE, $sformatf(
+          "%s: the other-queue unit was not activated before the second head unit was sent", label));
+    check(first_col != SCHED_NONE && other_col != SCHED_NONE, $sformatf(
+          "%s: a column command is missing from the log", label));
+    check(early_pre == SCHED_NONE || early_pre > other_col, $sformatf(
+          "%s: PRE of bank %0d at %0d, one cycle after the first head column at %0d and before the older other-queue hit's column at %0d",
+          label, hit_bank, early_pre, first_col, other_col));
+    check(!first.bad && !between.bad && !second.bad, $sformatf("%s: bad data or response", label));
+  endtask
+
+`ifndef PHC_GATE
+  // one unit written by a chain longer than the write queue, whose count the gate-level netlist
+  // does not keep
+
+  localparam int CHAIN_SLOW_RCD = 200;
+
+  int chain_wq_peak[2];
+
+  always @(posedge clk) begin
+    if (int'(u_dut.g_pc[0].u_sch.phc_sch_wq_count_q) > chain_wq_peak[0])
+      chain_wq_peak[0] = int'(u_dut.g_pc[0].u_sch.phc_sch_wq_count_q);
+    if (int'(u_dut.g_pc[1].u_sch.phc_sch_wq_count_q) > chain_wq_peak[1])
+      chain_wq_peak[1] = int'(u_dut.g_pc[1].u_sch.phc_sch_wq_count_q);
+  end
+
+  // Four FIXED bursts of 16 full-width beats with random strobes go to one unit, so 64 writes to
+  // it are queued as one chain of links. A long tRCDWR holds the first write after its ACT, so the
+  // write queue fills with that chain alone, and then every freed buffer slot is taken by a write
+  // that links to a younger one. Reads of the unit are sent while the chain drains and after every
+  // B. The scoreboard checks that the bytes of the later write remain (Interface specification,
+  // Ordering).
+  task automatic test_write_fixed_chain();
+    int pc = $urandom_range(1);
+    bit [31:0] unit = mode0_addr(pc, $urandom_range(3), $urandom_range(3), $urandom_range(32767),
+                                 $urandom_range(15));
+    phc_axi_burst writes[4];
+    phc_axi_burst early;
+    phc_axi_burst final_read;
+    int wr_count = 0;
+    phc_dev_pkg::phc_timing_t t = sched_table();
+
+    t.rcd_wr = CHAIN_SLOW_RCD;
+    program_table(int'(point), t);
+    switch_point(int'(point));
+    backpressure(0, 100);
+    wait_idle();
+    chain_wq_peak = '{0, 0};
+    sched_log.delete();
+    sched_log_on = 1'b1;
+    foreach (writes[k]) begin
+      writes[k] = new;
+      writes[k].init(1'b1, 8'(k + 1), unit, 16, 3'd6, BURST_FIXED);
+      foreach (writes[k].strb[i]) writes[k].strb[i] = {$urandom, $urandom};
+      master.queue_write(writes[k]);
+    end
+    repeat (CHAIN_SLOW_RCD + 60) @(posedge clk);
+    early = unit_burst(1'b0, 8'd9, unit);
+    master.queue_read(early);
+    wait_idle();
+    final_read = unit_burst(1'b0, 8'd9, unit);
+    master.queue_read(final_read);
+    wait_idle();
+    sched_log_on = 1'b0;
+
+    foreach (sched_log[i]) begin
+      int kind = sched_log[i].kind - SCHED_COL;
+      if (sched_log[i].pc == pc && (kind == int'(PHC_COL_WR) || kind == int'(PHC_COL_WRA)))
+        wr_count++;
+    end
+    foreach (writes[k]) check(writes[k].done && !writes[k].bad, $sformatf(
+                              "write_fixed_chain: %s", writes[k].describe()));
+    check(early.done && !early.bad && final_read.done && !final_read.bad,
+          "write_fixed_chain: bad data on a read of the unit");
+    $display("write_fixed_chain: pc %0d, %0d WR or WRA, write queue peak %0d, early read AR at %0d",
+             pc, wr_count, chain_wq_peak[pc], early.hs_time);
+    check(wr_count == 64, $sformatf("write_fixed_chain: %0d write commands for 64 writes", wr_count));
+    check(chain_wq_peak[pc] == PHC_WQ_DEPTH, $sformatf(
+          "write_fixed_chain: write queue peak %0d, the chain did not fill it", chain_wq_peak[pc]));
+  endtask
+`endif
+
   task automatic sched_tests(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -2149,6 +2315,11 @@
       "ref_claim_saturated": fork test_ref_claim_saturated(); join
       "min_batch_length": fork test_min_batch_length(); join
       "ref_close_earliest": fork test_ref_close_earliest(); join
+      "promoted_read_older_write_hit": fork test_promoted_older_hit(1'b0); join
+      "promoted_write_older_read_hit": fork test_promoted_older_hit(1'b1); join
+`ifndef PHC_GATE
+      "write_fixed_chain": fork test_write_fixed_chain(); join
+`endif
       default: found = 1'b0;
     endcase
   endtask

@@ -82,7 +82,7 @@ Peak is one 512-bit R beat per cycle.
 | per-bank refresh cost on random reads, against refresh off | at most 3% | -0.4%, within the run-to-run spread (99.6% of peak with per-bank refresh, 99.2% with refresh off) | `make test` (perf_refresh_cost) |
 | p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 65 cycles | `make test` (perf_latency) |
 | the same with all-bank refresh | reported only | 106 cycles | `make test` (perf_latency) |
-| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 191 of 192 runs pass, and the one failure is the listed known issue `probe4_withheld_faw_reads_order1`; 183 reset-value checks, 187 unit-testbench checks and 193 self-test checks pass | `make test` |
+| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 191 of 192 runs pass, and the one failure is the listed known issue `withheld_faw_reads_idle_first`; 183 reset-value checks, 187 unit-testbench checks and 193 self-test checks pass | `make test` |
 | refresh engine proofs: debt bound, forced-close progress, claim implies a permitted REF, close requested with the force for a bank open in the cycle before, no claim during the exit phase after reset release and SRX, per mode | proved | all pass, k-induction at depth 8; the request-hold property allows the withdrawal of an opportunistic request on a queued bank | `make formal` |
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
@@ -159,7 +159,7 @@ while layout is incomplete.
 - Software must change the address mapping only with no AXI traffic outstanding, because bursts cut by a switch can still be in the front end at the load (Interface specification, Address mapping).
 - With REFWAIT zero and a table with tRAS of one, a claim whose target the scheduler activates in the cycle the claim is decided gets its forced close one cycle after the earliest cycle that "as soon as timing allows" names (Interface specification, Opportunistic refresh and claims), because the refresh engine sees the bank open only in the first forced cycle (Refresh engine, Known limits). Every other forced close comes at the earliest cycle, which `ref_close_earliest` checks and the claim proof states.
 - A PHY read beat that arrives while reads are outstanding but was never requested is paired with the next issued read, so the data of later reads shifts and no error flag is set. The specification defines only a beat with no read outstanding (Errors).
-- `probe4_withheld_faw_reads_order1` fails by its own stimulus check: it counts no sample in which a refresh is held back from a bank it can show queued, because its read streams cannot be shown queued from the ports. It stays in the list of known issues, and every other check of it passes.
+- `withheld_faw_reads_idle_first` fails by its own stimulus check: it counts no sample in which a refresh is held back from a bank it can show queued, because its read streams cannot be shown queued from the ports. It stays in the list of known issues, and every other check of it passes.
 - Claims do not reach the ports, so the claim checker takes the start of a claim from the refresh engine's claim mask, and a claim raised late is bounded only by the debt checks (Verification plan, Claim checker).
 - `insert_race` reaches the cycles just before a forced-close PREA by chance and repeats its all-bank stream up to eight times until it does.
 - The device model reports random PHY values in the first cycle of simulation, before the reset reaches the flops, and the testbench clears that log before the test starts.
