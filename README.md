@@ -54,7 +54,7 @@ missing and calls `make ci`. SymbiYosys, eqy and the `read_slang` plugin of Yosy
 | `make elab` | yes | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | yes | the reset-value check, the tracker unit testbench and the device-model self-test, then every top-level test list on the coverage build, with every bound checker; known issues (`dv/known_issues.list`) are reported and do not fail the stage |
 | `make formal` | yes | every SymbiYosys task under `formal/` |
-| `make coverage` | yes | line and branch coverage of `rtl/`, over Verilator's coverage points (1,123 line and 396 branch points) | 90% each | 99.4% line, 98.5% branch | `make coverage` |
+| `make coverage` | yes | line and branch coverage of `rtl/` and every cover-point bin, from the data of the `make test` runs |
 | `make mutants` | yes | the 30 planted faults of `dv/mutants.tsv`, each on a copy of the tree against its own test (Verification plan, Planted faults) |
 | `make test-plain` | no | the lists of `make test` on the faster build without coverage |
 | `make model` | no | the Murphi models (Debian package rumur) |
@@ -87,7 +87,7 @@ Peak is one 512-bit R beat per cycle.
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
 | scheduler queue proofs at DEPTH 4: age order, nothing lost or duplicated, a linked entry after its write | proved | all pass, k-induction at depth 2 | `make formal` |
-| line and branch coverage of `rtl/`, over Verilator's coverage points (1,094 line and 393 branch points) | 90% each | 99.5% line, 98.5% branch | `make coverage` |
+| line and branch coverage of `rtl/`, over Verilator's coverage points (1,123 line and 396 branch points) | 90% each | 99.4% line, 98.5% branch | `make coverage` |
 | cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 282 of 291 hit, 9 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | +573.5 ps | `make synth` |
