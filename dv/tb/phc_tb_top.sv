@@ -401,7 +401,7 @@ module phc_tb_top;
     if ($test$plusargs("FULL_RESET_HOLD")) return 1'b1;
     case (name)
       "reset_mid_traffic", "reset_in_srx", "reset_at_point1", "reset_at_point2", "reset_in_handshake",
-          "review_reset_at_ack0", "review_reset_at_ack2", "restart_reset_cool", "restart_reset_hot",
+          "reset_stale_ack_point0", "reset_stale_ack_point2", "restart_reset_cool", "restart_reset_hot",
           "cover_reset_states", "regs_reset_values", "regs_header", "regs_first_cycle":
       return 1'b1;
       default: return 1'b0;
@@ -1301,20 +1301,17 @@ module phc_tb_top;
   `include "phc_tests_regs.svh"
   `include "phc_tests_age.svh"
   `include "phc_tests_cover.svh"
-  `include "phc_tests_review.svh"
   `include "phc_tests_starve.svh"
   `include "phc_tests_soak.svh"
   `include "phc_tests_retention.svh"
   `include "phc_tests_drain.svh"
   `include "phc_tests_rready.svh"
-  `include "phc_tests_probe4.svh"
-  `include "phc_tests_timing.svh"
+  `include "phc_tests_withheld.svh"
 
   // these read unit internals, which the gate-level netlist does not keep
 `ifndef PHC_GATE
-  `include "phc_tests_probe.svh"
-  `include "phc_tests_probe2.svh"
-  `include "phc_tests_probe3.svh"
+  `include "phc_tests_read_order.svh"
+  `include "phc_tests_timing.svh"
   `include "phc_tests_claim.svh"
   `include "phc_claim_check.svh"
 `endif
@@ -1357,24 +1354,27 @@ module phc_tb_top;
     wait_init();
     test_start = cycle_count;
 
+    // Every test, here and in the test files, runs in a fork of its own, which Verilator writes as a
+    // C++ function of its own. Called directly, the tests are inlined into this process, one
+    // function too large to compile in parallel.
     case (test_name)
-      "smoke": test_smoke();
-      "rand_mixed": test_rand_mixed();
-      "rand_wrap_narrow": test_rand_wrap_narrow();
-      "rand_long_incr": test_rand_long_incr();
-      "rand_hot_raw": test_rand_hot_raw();
-      "write_b_readback": test_write_b_readback();
-      "single_id_stream": test_single_id_stream();
-      "decerr_mixed": test_decerr_mixed();
-      "full_queues": test_full_queues();
-      "reset_mid_traffic": test_reset_mid_traffic();
-      "postpone_p1": test_postpone_p1();
-      "insert_race": test_insert_race();
-      "timing_boundary": test_timing_boundary();
-      "perf_seq_read": test_perf_seq_read();
-      "perf_rand_read": test_perf_rand_read();
-      "perf_refresh_cost": test_perf_refresh_cost();
-      "perf_latency": test_perf_latency();
+      "smoke": fork test_smoke(); join
+      "rand_mixed": fork test_rand_mixed(); join
+      "rand_wrap_narrow": fork test_rand_wrap_narrow(); join
+      "rand_long_incr": fork test_rand_long_incr(); join
+      "rand_hot_raw": fork test_rand_hot_raw(); join
+      "write_b_readback": fork test_write_b_readback(); join
+      "single_id_stream": fork test_single_id_stream(); join
+      "decerr_mixed": fork test_decerr_mixed(); join
+      "full_queues": fork test_full_queues(); join
+      "reset_mid_traffic": fork test_reset_mid_traffic(); join
+      "postpone_p1": fork test_postpone_p1(); join
+      "insert_race": fork test_insert_race(); join
+      "timing_boundary": fork test_timing_boundary(); join
+      "perf_seq_read": fork test_perf_seq_read(); join
+      "perf_rand_read": fork test_perf_rand_read(); join
+      "perf_refresh_cost": fork test_perf_refresh_cost(); join
+      "perf_latency": fork test_perf_latency(); join
       default: begin
         bit found = 1'b0;
         sched_tests(test_name, found);
@@ -1382,18 +1382,15 @@ module phc_tb_top;
         if (!found) regs_tests(test_name, found);
         if (!found) age_tests(test_name, found);
         if (!found) cover_tests(test_name, found);
-        if (!found) review_tests(test_name, found);
         if (!found) starve_tests(test_name, found);
         if (!found) soak_tests(test_name, found);
         if (!found) retention_tests(test_name, found);
         if (!found) drain_tests(test_name, found);
         if (!found) rready_tests(test_name, found);
-        if (!found) probe4_tests(test_name, found);
-        if (!found) timing_tests(test_name, found);
+        if (!found) withheld_tests(test_name, found);
 `ifndef PHC_GATE
-        if (!found) probe_tests(test_name, found);
-        if (!found) probe2_tests(test_name, found);
-        if (!found) probe3_tests(test_name, found);
+        if (!found) read_order_tests(test_name, found);
+        if (!found) timing_tests(test_name, found);
         if (!found) claim_tests(test_name, found);
 `endif
         if (!found) fail($sformatf("unknown test %s", test_name));
