@@ -808,7 +808,8 @@ Each tick adds one to the refresh debt and each REFab (all-bank mode) or REFpb (
 one. The debt ranges from minus the pull-in bound (REF_CTRL.PULL) to the postpone bound P (REF_CTRL.POST).
 A REF is permitted while the debt is above minus the pull-in bound. Under the `Register constraints`_ the
 debt never exceeds P. The restart of the interval at device reset release and at SRX, which follow every
-configuration load, sets the debt to zero. DEBT shows both debts.
+configuration load, sets the debt to zero. DEBT shows both debts, and counts a REF from the cycle
+after the REF is on the PHY bus.
 
 Opportunistic refresh and claims
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -896,8 +897,9 @@ returns to normal operation without a PDE. Banks may remain open through power-d
 
 Power-down ends in the first cycle in which a claim is held or the registered idle condition fails, for
 example through a valid at the port, a unit in the front end or a queue, a refresh debt reaching one, or a
-switch request. PDX is issued on both pseudo-channels once tPD has passed since PDE, and the next command
-follows tXP later. The AXI port stays open during power-down.
+switch request. The power unit decides PDX in that cycle, or in the first cycle in which tPD has passed
+since PDE if that is later, and PDX is on both pseudo-channels two cycles after the decision (`Issue of
+power commands`_). The next command follows tXP later. The AXI port stays open during power-down.
 
 Issue of power commands
 ~~~~~~~~~~~~~~~~~~~~~~~
