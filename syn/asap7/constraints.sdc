@@ -81,6 +81,75 @@ if {[current_design] ne "phc_top"} {
   phc_budget out phc_ref_* 2650 $unit_min
 }
 
+# The queues are laid out as blocks inside the scheduler, whose run times every path through them from their
+# timing models, so their budgets are the scheduler's logic around them and not a split between units. Each
+# value is the latest arrival at an input or the earliest time that the scheduler's flops require an output,
+# in the scheduler's own synthesis with these constraints (queue_boundary.txt of make synth-units), rounded
+# up to 50 ps. An output that reaches only the scheduler's ports keeps the default unit budget.
+proc phc_queue_budget {direction budgets} {
+  foreach {max names} $budgets {
+    set ports {}
+    foreach port [expr {$direction eq "in" ? [all_inputs] : [all_outputs]}] {
+      regsub {\[[0-9]+\]$} [get_full_name $port] {} base
+      if {[lsearch -exact $names [string range $base [string length phc_sch_q_] end]] >= 0} {
+        lappend ports $port
+      }
+    }
+    if {[llength $ports] == 0} {
+      continue
+    }
+    if {$direction eq "in"} {
+      set_input_delay -max $max -clock vclk $ports
+    } else {
+      set_output_delay -max $max -clock vclk $ports
+    }
+  }
+}
+
+if {[string match phc_sch_?q [current_design]]} {
+  phc_queue_budget in {
+    0 {last_bg now other_hit other_older_hit upd_row}
+    50 {older_ts second_ts upd_bank}
+    100 {upd_act}
+    150 {promo}
+    200 {other_old upd_close}
+    300 {other_second_old}
+    500 {claim force}
+    550 {act_ok pre_ok}
+    700 {promo_pre_ok}
+    800 {other_queue_hit}
+    900 {age_cap ins_slot ins_valid}
+    1000 {col_enable}
+    1050 {col_ok}
+    1200 {ins_bank search_bank}
+    1300 {ins_col ins_row search_col search_row}
+    1500 {wr_issue}
+    1550 {other_head_issue}
+    1850 {wr_issue_slot}
+    2300 {ins_link_slot}
+    2450 {ins_flag}
+    2500 {ins_link}
+  }
+  phc_queue_budget out {
+    250 {busy_d col_col hit_ge1 hit_ge2}
+    350 {search_hit}
+    400 {head_valid_q progress}
+    450 {head_link}
+    500 {search_slot}
+    600 {col_slot count_d head_issue}
+    700 {col_ap count_q}
+    750 {act_addr col_bank row_addr second_old}
+    800 {row_act}
+    850 {act_bank act_valid col_valid row_bank}
+    900 {head_old needs_row row_valid}
+    1000 {queue_hit}
+    1200 {head_ts_q second_ts_q}
+    1750 {over_q}
+    1900 {older_hit_q}
+    2000 {head_bank_q}
+  }
+}
+
 # a unit run has only some of these ports
 proc phc_false_from {pattern} {
   set ports [get_ports -quiet $pattern]
