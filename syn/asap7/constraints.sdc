@@ -109,44 +109,47 @@ proc phc_queue_budget {direction budgets} {
 if {[string match phc_sch_?q [current_design]]} {
   phc_queue_budget in {
     0 {last_bg now other_hit other_older_hit upd_row}
-    50 {older_ts second_ts upd_bank}
-    100 {upd_act}
-    150 {promo}
-    200 {other_old upd_close}
-    300 {other_second_old}
+    50 {older_ts second_ts}
+    100 {upd_bank}
+    150 {promo upd_act}
+    200 {other_second_old}
+    250 {other_old}
+    300 {upd_close}
     500 {claim force}
-    550 {act_ok pre_ok}
-    700 {promo_pre_ok}
-    800 {other_queue_hit}
+    550 {pre_ok}
+    700 {act_ok promo_pre_ok}
+    750 {other_queue_hit}
     900 {age_cap ins_slot ins_valid}
-    1000 {col_enable}
-    1050 {col_ok}
-    1200 {ins_bank search_bank}
-    1300 {ins_col ins_row search_col search_row}
-    1500 {wr_issue}
-    1550 {other_head_issue}
+    1050 {col_enable}
+    1150 {col_ok ins_bank search_bank}
+    1200 {ins_row search_row}
+    1250 {ins_col search_col}
+    1500 {ins_flag}
+    1550 {wr_issue}
+    1700 {other_head_issue}
     1850 {wr_issue_slot}
-    2300 {ins_link_slot}
-    2450 {ins_flag}
-    2500 {ins_link}
+    2150 {ins_link_slot}
+    2350 {ins_link}
   }
   phc_queue_budget out {
-    250 {busy_d col_col hit_ge1 hit_ge2}
-    350 {search_hit}
-    400 {head_valid_q progress}
-    450 {head_link}
-    500 {search_slot}
-    600 {col_slot count_d head_issue}
-    700 {col_ap count_q}
-    750 {act_addr col_bank row_addr second_old}
-    800 {row_act}
-    850 {act_bank act_valid col_valid row_bank}
-    900 {head_old needs_row row_valid}
-    1000 {queue_hit}
+    250 {busy_d col_ap col_col hit_ge2}
+    300 {hit_ge1}
+    350 {act_addr act_bank row_bank}
+    400 {col_bank progress row_act row_addr}
+    450 {head_valid_q needs_row search_hit}
+    500 {act_valid head_link row_valid}
+    550 {search_slot}
+    600 {col_slot count_d}
+    650 {count_q}
+    700 {head_issue}
+    750 {col_valid}
+    800 {second_old}
+    850 {head_old}
+    950 {queue_hit}
     1200 {head_ts_q second_ts_q}
-    1750 {over_q}
-    1900 {older_hit_q}
-    2000 {head_bank_q}
+    1350 {over_q}
+    1400 {older_hit_q}
+    1500 {head_bank_q}
   }
 }
 
