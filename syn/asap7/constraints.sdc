@@ -81,6 +81,78 @@ if {[current_design] ne "phc_top"} {
   phc_budget out phc_ref_* 2650 $unit_min
 }
 
+# The queues are laid out as blocks inside the scheduler, whose run times every path through them from their
+# timing models, so their budgets are the scheduler's logic around them and not a split between units. Each
+# value is the latest arrival at an input or the earliest time that the scheduler's flops require an output,
+# in the scheduler's own synthesis with these constraints (queue_boundary.txt of make synth-units), rounded
+# up to 50 ps. An output that reaches only the scheduler's ports keeps the default unit budget.
+proc phc_queue_budget {direction budgets} {
+  foreach {max names} $budgets {
+    set ports {}
+    foreach port [expr {$direction eq "in" ? [all_inputs] : [all_outputs]}] {
+      regsub {\[[0-9]+\]$} [get_full_name $port] {} base
+      if {[lsearch -exact $names [string range $base [string length phc_sch_q_] end]] >= 0} {
+        lappend ports $port
+      }
+    }
+    if {[llength $ports] == 0} {
+      continue
+    }
+    if {$direction eq "in"} {
+      set_input_delay -max $max -clock vclk $ports
+    } else {
+      set_output_delay -max $max -clock vclk $ports
+    }
+  }
+}
+
+if {[string match phc_sch_?q [current_design]]} {
+  phc_queue_budget in {
+    0 {last_bg now other_hit other_older_hit upd_row}
+    50 {older_ts second_ts}
+    100 {upd_bank}
+    150 {promo upd_act}
+    200 {other_second_old}
+    250 {other_old}
+    300 {upd_close}
+    500 {claim force}
+    550 {pre_ok}
+    700 {act_ok promo_pre_ok}
+    750 {other_queue_hit}
+    900 {age_cap ins_slot ins_valid}
+    1050 {col_enable}
+    1150 {col_ok ins_bank search_bank}
+    1200 {ins_row search_row}
+    1250 {ins_col search_col}
+    1500 {ins_flag}
+    1550 {wr_issue}
+    1700 {other_head_issue}
+    1850 {wr_issue_slot}
+    2150 {ins_link_slot}
+    2350 {ins_link}
+  }
+  phc_queue_budget out {
+    250 {busy_d col_ap col_col hit_ge2}
+    300 {hit_ge1}
+    350 {act_addr act_bank row_bank}
+    400 {col_bank progress row_act row_addr}
+    450 {head_valid_q needs_row search_hit}
+    500 {act_valid head_link row_valid}
+    550 {search_slot}
+    600 {col_slot count_d}
+    650 {count_q}
+    700 {head_issue}
+    750 {col_valid}
+    800 {second_old}
+    850 {head_old}
+    950 {queue_hit}
+    1200 {head_ts_q second_ts_q}
+    1350 {over_q}
+    1400 {older_hit_q}
+    1500 {head_bank_q}
+  }
+}
+
 # a unit run has only some of these ports
 proc phc_false_from {pattern} {
   set ports [get_ports -quiet $pattern]
