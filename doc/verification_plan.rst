@@ -186,7 +186,10 @@ files of its faulty module.
 The table holds 14 faults in control logic and 16 in data logic. Rows leave the table only when their line
 is gone, so the split stays as drawn. Row 30 was drawn again from the tracker when the line of the earlier
 row 30, a data fault on the tracker's clear input, was removed. The new row is killed by the tracker unit
-testbench in ``make mutants``.
+testbench in ``make mutants``. When the unit boundaries were registered, the lines of rows 21 and 23 (power
+unit) and 27 and 29 (tracker) were removed, and rows 31 to 34 were drawn from the same units, one control and
+one data fault each, so the split stays 14 to 16. Rows whose line moved keep their text and take the new
+line number.
 
 Fault 1 reads the always-zero bit above the queue's valid vector, so it leaves the logic unchanged. Its row
 is proved equivalent by eqy (``formal/eqy/mutant1.eqy``) at DEPTH 4, where the changed term is the same as
@@ -343,6 +346,20 @@ PHY commands and timing
    * - Every spacing of the timing rules, never a cycle early
      - every test (device model), ``timing_boundary`` (tables at their limits), tracker unit testbench
      - ``cg_spacing_exact``
+   * - A scheduler command exactly tX after the command that loads tX when it is queued and nothing else
+       holds it, with tX at its smallest legal value and at 2 (the second command picked in the cycle the
+       first is on the bus); refresh and power commands never early and within their stated latencies
+     - ``timing_read_pairs``, ``timing_write_pairs``, ``timing_activate_column``, ``timing_activate_pairs``,
+       ``timing_precharge_pairs``, ``timing_row_cycle``, ``timing_turnaround_pairs``, ``timing_faw_fifth``,
+       ``timing_refresh_pairs``, ``timing_power_pairs`` (a bus monitor against the device model's earliest
+       legal cycle), tracker unit testbench
+     - ``cg_spacing_exact``
+   * - Masks for the command on the bus: bank state whatever the table, tFAW after four ACTs at tRRD_S 1,
+       one issue per request of the refresh engine and the power unit, channel-wide commands on both buses
+       together with different write recovery on the two pseudo-channels
+     - ``timing_claim_activate``, ``timing_faw_fifth``, ``timing_single_issue``,
+       ``timing_channel_wide_split``; the scheduler, tracker and power unit checkers in every test
+     - ``cg_sch_issue`` (act_after_pre, read_last_entry, request_in_grant)
    * - Internal precharge of RDA and WRA at the first legal cycle
      - tracker unit testbench, ``insert_race``
      - ``cg_phy_col`` (RDA, WRA)
