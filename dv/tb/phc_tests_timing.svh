@@ -890,19 +890,19 @@
     found = 1'b1;
     backpressure(0, 100);
     case (name)
-      "timing_read_pairs": test_timing_column_pairs(1'b0);
-      "timing_write_pairs": test_timing_column_pairs(1'b1);
-      "timing_activate_column": test_timing_activate_column();
-      "timing_activate_pairs": test_timing_activate_pairs();
-      "timing_precharge_pairs": test_timing_precharge_pairs();
-      "timing_row_cycle": test_timing_row_cycle();
-      "timing_turnaround_pairs": test_timing_turnaround_pairs();
-      "timing_faw_fifth": test_timing_faw_fifth();
-      "timing_refresh_pairs": test_timing_refresh_pairs();
-      "timing_power_pairs": test_timing_power_pairs();
-      "timing_channel_wide_split": test_timing_channel_wide_split();
-      "timing_claim_activate": test_timing_claim_activate();
-      "timing_single_issue": test_timing_single_issue();
+      "timing_read_pairs": fork test_timing_column_pairs(1'b0); join
+      "timing_write_pairs": fork test_timing_column_pairs(1'b1); join
+      "timing_activate_column": fork test_timing_activate_column(); join
+      "timing_activate_pairs": fork test_timing_activate_pairs(); join
+      "timing_precharge_pairs": fork test_timing_precharge_pairs(); join
+      "timing_row_cycle": fork test_timing_row_cycle(); join
+      "timing_turnaround_pairs": fork test_timing_turnaround_pairs(); join
+      "timing_faw_fifth": fork test_timing_faw_fifth(); join
+      "timing_refresh_pairs": fork test_timing_refresh_pairs(); join
+      "timing_power_pairs": fork test_timing_power_pairs(); join
+      "timing_channel_wide_split": fork test_timing_channel_wide_split(); join
+      "timing_claim_activate": fork test_timing_claim_activate(); join
+      "timing_single_issue": fork test_timing_single_issue(); join
       default: found = 1'b0;
     endcase
     if (found)
