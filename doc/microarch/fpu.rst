@@ -28,7 +28,9 @@ registered here, and no path runs from an input to an output.
    * - ``phc_fpu_tbl``, ``phc_fpu_cfg``, ``phc_fpu_fe_enable``
      - Active table, active configuration and front-end enable.
    * - ``phc_fpu_pd``, ``phc_fpu_sr``
-     - Power state, set and cleared in the cycle PDE, PDX, SRE or SRX is on the bus.
+     - Power state for STATUS.PD and STATUS.SR, set in the cycle PDE or SRE is on the bus and cleared
+       in the cycle after the PDX or SRX decision, when the state machine leaves PD or SRX. A status read
+       therefore never shows a flag outside the states of its power mode.
 
 Active table and configuration
 ------------------------------

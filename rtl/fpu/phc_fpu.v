@@ -356,14 +356,13 @@ module phc_fpu (
         phc_fpu_point_q <= phc_fpu_clk_point_q;
       end
 
-      // power state and refresh restart follow the command onto the bus
+      // The power flags rise with the entry command on the bus and fall with the exit decision, so a
+      // status read never shows a flag outside the states of its power mode.
       if (phc_fpu_go_q) begin
         case (phc_fpu_go_type_q)
           PHC_ROW_PDE: phc_fpu_pd_q <= 1'b1;
-          PHC_ROW_PDX: phc_fpu_pd_q <= 1'b0;
           PHC_ROW_SRE: phc_fpu_sr_q <= 1'b1;
           PHC_ROW_SRX: begin
-            phc_fpu_sr_q <= 1'b0;
             phc_fpu_ref_restart_q <= 1'b1;
             phc_fpu_ref_exit_q <= 1'b1;
           end
@@ -474,8 +473,9 @@ module phc_fpu (
 
         S_SRX: begin
           if (phc_fpu_go) begin
+            phc_fpu_sr_q <= 1'b0;
             phc_fpu_mr_idx_q <= 3'd0;
-            phc_fpu_state_q  <= S_MRS;
+            phc_fpu_state_q <= S_MRS;
           end
         end
 
@@ -490,6 +490,7 @@ module phc_fpu (
 
         S_PD: begin
           if (phc_fpu_go) begin
+            phc_fpu_pd_q <= 1'b0;
             phc_fpu_state_q <= S_RUN;
           end
         end
