@@ -97,7 +97,11 @@ units but the scheduler's logic around them. ``make synth-units`` synthesizes th
 kept as modules and writes, for every queue pin, the latest arrival from the scheduler's logic and the
 earliest time that the scheduler's flops require (``queue_boundary.txt``). An input's maximum delay is that
 arrival less the virtual clock's latency, and an output's maximum delay is the period plus the latency, less
-the uncertainty and the required time, each rounded up to 50 ps. The constraint file lists each pin's value.
+the uncertainty and the required time, each rounded up to 50 ps. The constraint file lists each pin's value,
+taken from the scheduler whose pick goes only to its bus registers. The values range from 0 ps (inputs from
+the scheduler's flops) to 2,350 ps (the link of an inserted entry, which follows the other queue's search in
+the same cycle) at the inputs, and from 250 ps to 1,500 ps at the outputs. An output that reaches only the
+scheduler's ports, or nothing, keeps the default unit budget.
 
 Reset is asserted asynchronously and released through the reset synchronizer. The temperature flag and the
 clock-change acknowledge enter through two-flop synchronizers. The granted point is stable while the
@@ -146,7 +150,128 @@ and row inputs (Scheduler, Pick), added about 39,000 of them to the run before i
 The worst slack of every path group is +573.5 ps. The worst path between flops, +720.7 ps, runs from a read
 queue entry's bank to the row-hit flag of another entry, and the scheduler's registered row command into the
 tracker's precharge readiness has +746.1 ps. The run before the new pick had 243,020 cells and +360.5 ps,
-from the scheduler's registered row valid into the tracker's ACT readiness.
+from the scheduler's registered row valid into the tracker's ACT readiness. A run with the unit budgets in
+the constraint file gave the same figures, because the synthesis of ``phc_top`` has only ports of the block.
+
+Unit timing before layout
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-units`` synthesizes each layout unit alone, as ``make pnr`` does up to synthesis, and times its
+netlist at the slow corner with the unit's own port budgets, before placement, after fanout buffering and
+with ideal clocks (``syn/asap7/unit_timing.tcl``). Only data paths are reported, because resets are
+unbuffered before placement. ``make synth-units PHC_UNIT=phc_btt`` runs one unit, and ``PHC_RTL_ROOT`` names
+another tree whose ``rtl/`` is then timed with this tree's constraints. Each unit has its own folder under
+``build/synth-units``, and ``build/synth-units/summary.txt`` gives each unit's worst path, every path from an
+input port to an output port without a flop with its delay inside the unit, and the failing endpoints
+grouped by start and end. ``unit_ports.txt`` in each folder has the worst slack of every port, inputs into
+flops only. The target fails on a unit without results, on negative slack, and on a path from port to port
+in any unit other than the queues, whose pick is combinational by design.
+
+The scheduler is synthesized with its queues, which are kept as modules (``syn/asap7/keep_queues.tcl``),
+because its layout times the paths through the queues from their timing models. That run also writes the
+arrival and required times at every queue pin (``queue_boundary.txt``), from which the queues' budgets are
+taken.
+
+The target was run on two versions of the RTL with the constraints above: the RTL before the registered
+unit boundaries, and the RTL in which the scheduler takes every command from its bus registers, the tracker
+looks ahead and the power unit registers its decisions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 12 12 63
+
+   * - Unit
+     - Before (ps)
+     - Registered (ps)
+     - Worst path of the registered RTL
+   * - ``phc_sch``
+     - −1,450.5
+     - +263.2
+     - ``phc_fe_rq_valid`` to the link of a read queue entry
+   * - ``phc_sch_rq``
+     - −1,556.5
+     - −1,556.5
+     - ``phc_sch_q_col_ok`` to ``phc_sch_q_col_row``, unused by the scheduler
+   * - ``phc_sch_wq``
+     - −1,421.1
+     - −1,421.1
+     - ``phc_sch_q_col_ok`` to ``phc_sch_q_col_row``, unused by the scheduler
+   * - ``phc_rrp``
+     - +732.5
+     - +732.5
+     - ``phc_rrp_irf_empty`` register to its port
+   * - ``phc_btt``
+     - +232.5
+     - +232.5
+     - ``phc_btt_mrs_ok`` register to ``phc_btt_refab_ok``
+   * - ``phc_fe``
+     - −236.5
+     - +632.0
+     - write data buffer macro to ``phc_fe_wdb_rd_data``
+   * - ``phc_regs``
+     - +619.8
+     - +619.8
+     - ``phc_apb_paddr`` to ``phc_apb_prdata``
+   * - ``phc_fpu``
+     - −40.6
+     - +661.6
+     - ``phc_fpu_state`` register to its port
+   * - ``phc_ref``
+     - +247.7
+     - +96.8
+     - ``phc_ref_target_q`` to ``phc_ref_req_ba`` through ten fanout buffers
+
+Before the registered boundaries every negative slack is on a path from port to port. The scheduler has 153
+such pairs of buses, from the tracker's readiness, the refresh engine's request, claim and force,
+``phc_rrp_irf_ready`` and the power unit's hold and row command to the pick outputs ``phc_sch_row_*`` and
+``phc_sch_col_*``, the refresh grant and the issued-read push, with up to 1,488 ps inside the scheduler. The
+front end passes the AXI valids to ``phc_fe_port_valid`` (−236.5 ps), and the power unit passes
+``phc_ref_claimed`` to ``phc_fpu_row_valid`` (−40.6 ps) and ``phc_fpu_sch_hold``, and the tracker's readiness
+to ``phc_fpu_row_valid``. The registered RTL has none of these. The paths from port to port that remain in
+both versions are below. They pass, and the figures are those of the registered RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 26 26 12 12 12
+
+   * - Unit
+     - Input
+     - Output
+     - Delay (ps)
+     - Slack (ps)
+     - Bits
+   * - ``phc_fe``
+     - ``phc_fpu_cfg``
+     - ``phc_axi_wready``
+     - 455.6
+     - +694.4
+     - 1
+   * - ``phc_fe``
+     - ``phc_fpu_fe_enable``
+     - ``phc_axi_wready``, ``awready``, ``arready``
+     - 263.7
+     - +886.3
+     - 3
+   * - ``phc_regs``
+     - ``phc_apb_paddr``, ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb``
+     - ``phc_apb_prdata``, ``pslverr``, ``pready``
+     - 530.2
+     - +619.8
+     - 34
+   * - ``phc_regs``
+     - ``phc_fpu_state``, ``point``, ``switch_busy``, ``init_done``, ``pd``, ``sr``, ``phc_ref_debt``,
+       ``phc_rst_live``
+     - ``phc_apb_prdata``, ``pslverr``, ``pready``
+     - 256.7
+     - +893.3
+     - 34
+
+Both queues fail only from the column readiness to ``phc_sch_q_col_row``. The scheduler never reads that
+output, so its synthesis removes the logic behind it and the queue's budget for it is the default. The read
+queue's ``phc_sch_q_search_hit`` and ``phc_sch_q_search_slot`` are unused as well. Without them the worst
+queue path is the read queue's column readiness to ``phc_sch_q_col_slot`` at +107.4 ps, and the paths from
+port to port inside the queues are the pick. The refresh engine drives ``phc_ref_req_ba`` from the target
+register that its own compares also load, so fanout buffering leaves the port at the end of the chain.
 
 Flops
 -----

@@ -50,8 +50,9 @@ proc phc_budget {direction patterns max min} {
 # maximum input delay is the driver's maximum output delay subtracted from the period, plus 150 ps for
 # the route between the units and the skew between their trees, so every split below adds up to 3,150 ps.
 # The minimum delays add up to -150 ps, so the driver holds its output 150 ps longer than the receiver
-# assumes. That allowance is split evenly, because both sides are flops at the same tree depth: each
-# must add about 125 ps of clock-to-output, logic or hold buffer to its 50 ps uncertainty and 75 ps share.
+# assumes. That allowance is split evenly because both sides are flops at the same tree depth, so each
+# side needs about 125 ps of clock-to-output delay, logic or hold buffers, its 75 ps share and its own
+# 50 ps of hold uncertainty. Either side alone would need about 200 ps on every path.
 set unit_min -75
 
 # unit ports, with the default split
