@@ -152,6 +152,13 @@ if {[string match phc_sch_?q [current_design]]} {
     1400 {older_hit_q}
     1500 {head_bank_q}
   }
+  # The column row goes only to the scheduler's bound checker, which tests that every column command meets
+  # a bank open to its row, so no flop of the scheduler receives it. It is kept as a port for that check.
+  set_false_path -to [get_ports -quiet phc_sch_q_col_row*]
+  # the read queue's search outputs are unused, since only the write queue is searched for links
+  if {[current_design] eq "phc_sch_rq"} {
+    set_false_path -to [get_ports -quiet {phc_sch_q_search_hit phc_sch_q_search_slot*}]
+  }
 }
 
 # a unit run has only some of these ports
