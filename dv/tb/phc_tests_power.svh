@@ -85,6 +85,7 @@
   bit pw_claim_q[2];
   int pw_claim_raised[2];
   int pw_claim_early;
+  localparam longint PW_PDX_LATENCY = 2;
   int pw_claim_pde_count;
   int pw_claim_wait_max;
   bit pw_claim_pulled;
@@ -142,20 +143,26 @@
       pw_claim_q[pc] = claim[pc];
     end
 
-    // a claim ends power-down, and PDX waits for nothing but tPD from PDE
+    // A claim ends power-down. PDX is decided in the first cycle of the claim, or once tPD from
+    // PDE allows it, and is on the bus two cycles after the decision.
     if (row_valid[0] && row_type[3:0] == PHC_ROW_PDX && pw_claim_pd) begin
       pw_claim_pd = 1'b0;
       pw_claim_pdx_at = pw_claim_cycle;
       check(pw_claim_cycle - pw_claim_pde_at >= longint'(pw_claim_table.pd), $sformatf(
             "PDX %0d cycles after PDE, tPD %0d", pw_claim_cycle - pw_claim_pde_at, pw_claim_table.pd));
       if (pw_claim_first >= 0) begin
-        check(pw_claim_cycle - pw_claim_first <= longint'(pw_claim_table.pd), $sformatf(
-              "PDX %0d cycles after a claim raised %0d cycles after PDE, tPD %0d",
+        longint latest = pw_claim_first + PW_PDX_LATENCY;
+        if (pw_claim_pde_at + longint'(pw_claim_table.pd) > latest)
+          latest = pw_claim_pde_at + longint'(pw_claim_table.pd);
+        check(pw_claim_cycle <= latest, $sformatf(
+              "PDX %0d cycles after a claim raised %0d cycles after PDE, tPD %0d, latest %0d after the claim",
               pw_claim_cycle - pw_claim_first,
               pw_claim_first - pw_claim_pde_at,
-              pw_claim_table.pd
+              pw_claim_table.pd,
+              latest - pw_claim_first
               ));
-        if (pw_claim_first - pw_claim_pde_at < longint'(pw_claim_table.pd)) pw_claim_early++;
+        if (pw_claim_first + PW_PDX_LATENCY < pw_claim_pde_at + longint'(pw_claim_table.pd))
+          pw_claim_early++;
       end
     end
 
@@ -1110,7 +1117,8 @@
         pw_set_pd(1'b1, idle);
         temp_hot = 1'b0;
         pw_claim_next = t;
-        pw_claim_bound_next = t.refwait + closing + t.rp + t.pd + t.xp +
+        pw_claim_bound_next = t.refwait + closing + t.rp +
+            ((t.pd > int'(PW_PDX_LATENCY)) ? t.pd : int'(PW_PDX_LATENCY)) + t.xp +
             ((mode == int'(PHC_REF_ALL_BANK)) ? t.rfc_ab : ((t.rrefd > t.rrd_s) ? t.rrefd : t.rrd_s));
         if (!pw_claim_on) begin
           pw_claim_table = pw_claim_next;
@@ -1127,7 +1135,7 @@
         // idle for about four power-down residencies, and with DEBT read in the cool ones
         if (hot) repeat (4 * (pull + 2) * period) @(posedge clk);
         else debt_watch(2, pull, 4 * (pull + 2) * period / 40 + 2);
-        $display("%s round %0d: PD.IDLE %0d, temperature %0d, %0d PDE, %0d claims on PC0 in power-down, %0d within tPD of PDE",
+        $display("%s round %0d: PD.IDLE %0d, temperature %0d, %0d PDE, %0d claims on PC0 in power-down, %0d with PDX held by tPD",
                  label, round, idle, hot, pw_claim_pde_count - pde_before,
                  pw_claim_raised[0] - raised_before, pw_claim_early - early_before);
       end
@@ -1141,7 +1149,7 @@
         raised[pc] = pw_claim_raised[pc] - raised[pc];
         check(raised[pc] > 0, $sformatf("%s: no claim raised in power-down on PC%0d", label, pc));
       end
-      $display("%s: claims raised in power-down PC0 %0d PC1 %0d, %0d within tPD of PDE, longest claim bound %0d",
+      $display("%s: claims raised in power-down PC0 %0d PC1 %0d, %0d with PDX held by tPD, longest claim bound %0d",
                label, raised[0], raised[1], pw_claim_early - early_before_load, pw_claim_bound);
       if (pw_claim_pulled_next)
         $display("%s: %0d claims after a PDE at debt -1, the nearest %0d cycles after PDE, tPD %0d",
@@ -1165,12 +1173,12 @@
     end
     pw_claim_pulled_next = 1'b0;
 
-    $display("point %0d: claims raised in power-down PC0 %0d PC1 %0d, %0d of them within tPD of PDE, longest wait for REF %0d cycles",
+    $display("point %0d: claims raised in power-down PC0 %0d PC1 %0d, %0d of them with PDX held by tPD, longest wait for REF %0d cycles",
              target, pw_claim_raised[0], pw_claim_raised[1], pw_claim_early, pw_claim_wait_max);
     // With a pull-in bound the idle span pays each tick at once with a REFab, so PDE finds the debt at
     // -1 and the claim is two ticks away, which is longer than tPD.
     if (all_bank_pull == 0)
-      check(pw_claim_early > 0, $sformatf("point %0d: no claim raised within tPD of PDE", target));
+      check(pw_claim_early > 0, $sformatf("point %0d: no claim with PDX held by tPD", target));
     else
       check(pw_claim_pulled_seen > 0, $sformatf(
             "point %0d: no claim raised in a power-down entered at debt -1", target));
@@ -1249,9 +1257,10 @@
 
   // The switch issues PREA with every bank already closed, so the device model, which times tRP
   // only from banks a PREA closes, does not see the PREA to SRE spacing. The bus log is checked
-  // against the tables here instead: SRE exactly tRP after PREA and SRX at least tCKESR after SRE,
-  // both of the old table, then MR0 exactly tXS after SRX and each MRS exactly tMRD after the one
-  // before, of the new table (Interface specification, Timing rules).
+  // against the tables here instead: SRE tRP or one cycle more after PREA, and at least three
+  // cycles after it, and SRX at least tCKESR after SRE, both of the old table, then MR0 exactly tXS
+  // after SRX and each MRS exactly tMRD after the one before, of the new table (Interface
+  // specification, Timing rules and Issue of power commands).
   task automatic pw_switch_command_spacing();
     phc_dev_pkg::phc_timing_t t[3];
     int order[4] = '{1, 2, 0, 0};
@@ -1284,15 +1293,17 @@
         longint srx = sched_next(pc, int'(PHC_ROW_SRX), sre);
         longint mrs = sched_next(pc, int'(PHC_ROW_MRS), srx);
         string label = $sformatf("switch_command_spacing %0d to %0d pc%0d", from, to, pc);
+        int sre_earliest = (t[from].rp > 3) ? t[from].rp : 3;
+        int sre_latest = (t[from].rp + 1 > 3) ? t[from].rp + 1 : 3;
         $display("%s: PREA %0d, SRE %0d, SRX %0d, MR0 %0d", label, prea, sre, srx, mrs);
         first[pc] = prea;
         if (prea == SCHED_NONE || sre == SCHED_NONE || srx == SCHED_NONE || mrs == SCHED_NONE) begin
           fail($sformatf("%s: PREA, SRE, SRX or MRS missing from the log", label));
           continue;
         end
-        check(sre - prea == longint'(t[from].rp), $sformatf(
-              "%s: SRE %0d cycles after PREA, tRP of point %0d is %0d", label, sre - prea, from,
-              t[from].rp));
+        check(sre - prea >= longint'(sre_earliest) && sre - prea <= longint'(sre_latest),
+              $sformatf("%s: SRE %0d cycles after PREA, tRP of point %0d is %0d, expected %0d to %0d",
+                        label, sre - prea, from, t[from].rp, sre_earliest, sre_latest));
         check(srx - sre >= longint'(t[from].ckesr), $sformatf(
               "%s: SRX %0d cycles after SRE, tCKESR of point %0d is %0d", label, srx - sre, from,
               t[from].ckesr));
