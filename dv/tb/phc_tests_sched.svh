@@ -2023,6 +2023,7 @@
     int at_stop = 0;
     int closed_before = 0;
     int last_column = 0;
+    int with_ref = 0;
     foreach (sched_forces[f]) begin
       sched_force_t force_event = sched_forces[f];
       int pc = force_event.pc;
@@ -2046,6 +2047,14 @@
         if (e.pc != pc || e.cycle < stop - 1) continue;
         if (e.cycle == stop - 1) begin
           if (e.kind >= SCHED_COL && on_bank) last_column++;
+
+          // a force that rises with the claimed REF on the bus ends with that REF
+          if (all_bank ? (e.kind == int'(PHC_ROW_REFAB)) :
+                         (e.kind == int'(PHC_ROW_REFPB) && on_bank)) begin
+            refresh = e.cycle;
+            with_ref++;
+            break;
+          end
           continue;
         end
         if (e.kind >= SCHED_COL && on_bank && refresh == SCHED_NONE)
@@ -2086,8 +2095,8 @@
               pc, refresh, close, ready));
       end
     end
-    $display("%s: %0d forces, %0d forced closes (%0d at the column stop), %0d targets closed before, %0d with a column in the last cycle",
-             label, sched_forces.size(), closes, at_stop, closed_before, last_column);
+    $display("%s: %0d forces, %0d forced closes (%0d at the column stop), %0d targets closed before, %0d with a column in the last cycle, %0d ended by a REF in the cycle of the force",
+             label, sched_forces.size(), closes, at_stop, closed_before, last_column, with_ref);
     check(closes >= min_closes && at_stop >= min_closes / 2, $sformatf(
           "%s: %0d forced closes, %0d of them at the column stop, expected at least %0d and %0d",
           label, closes, at_stop, min_closes, min_closes / 2));
