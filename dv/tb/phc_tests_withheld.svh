@@ -157,6 +157,7 @@
     int next_row = 0;
     int last_sample = -1;
     longint claim_from = SCHED_NONE;
+    int claim_refs = 0;
     int skipped = 0;
     int judged = 0;
     int opportunistic_queued = 0;
@@ -216,6 +217,7 @@
       bit permitted = debt > -pull && i > 0 && sched_debt(sched_debts[i-1], pc) > -pull;
       bit below = debt + 1 < claim_level && !cont_maybe_at[i];
       longint last_ref = SCHED_NONE;
+      int counted;
       longint last_row = SCHED_NONE;
       int lowest = -1;
       int lowest_idle = -1;
@@ -229,14 +231,24 @@
       end
       if (next_row > 0) last_row = row_at[next_row-1];
 
+      // DEBT counts a REF from the cycle after it is on the bus
+      counted = next_ref;
+      if (last_ref == at) counted--;
+
       // claim wait, from the first sample at the claim level to the next REF
-      if (claim_from != SCHED_NONE && last_ref > claim_from) begin
-        int waited = int'(last_ref - claim_from);
+      if (claim_from != SCHED_NONE && counted > claim_refs) begin
+        int waited = int'(ref_at[counted-1] - claim_from);
         if (waited > r.longest_claim) r.longest_claim = waited;
         claim_from = SCHED_NONE;
-        if (debt >= claim_level) claim_from = last_ref;
+        if (debt >= claim_level) begin
+          claim_from = ref_at[counted-1];
+          claim_refs = counted;
+        end
       end
-      if (debt >= claim_level && claim_from == SCHED_NONE) claim_from = at;
+      if (debt >= claim_level && claim_from == SCHED_NONE) begin
+        claim_from = at;
+        claim_refs = counted;
+      end
 
       if (last_ref >= at - WITHHELD_WINDOW || !permitted || !below) continue;
       if (all_bank) begin
