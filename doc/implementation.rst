@@ -190,12 +190,14 @@ looks ahead and the power unit registers its decisions.
      - ``phc_fe_rq_valid`` to the link of a read queue entry
    * - ``phc_sch_rq``
      - −1,556.5
-     - −1,556.5
-     - ``phc_sch_q_col_ok`` to ``phc_sch_q_col_row``, unused by the scheduler
+     - +107.4
+     - ``phc_sch_q_col_ok`` to ``phc_sch_q_col_slot``. The column row, which only the bound checker reads,
+       is a false path, and was −1,556.5 ps before it was declared one.
    * - ``phc_sch_wq``
      - −1,421.1
-     - −1,421.1
-     - ``phc_sch_q_col_ok`` to ``phc_sch_q_col_row``, unused by the scheduler
+     - +228.9
+     - ``phc_sch_q_col_ok`` to ``phc_sch_q_col_slot``, with the column row a false path as in the read
+       queue (−1,421.1 ps before)
    * - ``phc_rrp``
      - +732.5
      - +732.5
@@ -266,12 +268,13 @@ both versions are below. They pass, and the figures are those of the registered 
      - +893.3
      - 34
 
-Both queues fail only from the column readiness to ``phc_sch_q_col_row``. The scheduler never reads that
-output, so its synthesis removes the logic behind it and the queue's budget for it is the default. The read
-queue's ``phc_sch_q_search_hit`` and ``phc_sch_q_search_slot`` are unused as well. Without them the worst
-queue path is the read queue's column readiness to ``phc_sch_q_col_slot`` at +107.4 ps, and the paths from
-port to port inside the queues are the pick. The refresh engine drives ``phc_ref_req_ba`` from the target
-register that its own compares also load, so fanout buffering leaves the port at the end of the chain.
+The queues failed only from the column readiness to ``phc_sch_q_col_row``, which only the scheduler's bound
+checker reads, so the scheduler's synthesis removes the logic behind it. The constraints now declare that
+output, and the read queue's unused search outputs, false paths, and the worst queue path is the read
+queue's column readiness to ``phc_sch_q_col_slot`` at +107.4 ps. The paths from port to port inside the
+queues are the pick. The refresh engine drove ``phc_ref_req_ba`` from the target register that its own
+compares also load, so fanout buffering left the port at the end of the chain (+96.8 ps). The request bank
+now has a register of its own.
 
 Flops
 -----

@@ -59,6 +59,7 @@ missing and calls `make ci`. SymbiYosys, eqy and the `read_slang` plugin of Yosy
 | `make test-plain` | no | the lists of `make test` on the faster build without coverage |
 | `make model` | no | the Murphi models (Debian package rumur) |
 | `make synth` | no | synthesis and timing of the whole block, netlist in `build/synth` |
+| `make synth-units` | no | every unit synthesized alone and timed at the slow corner before placement with the port budgets between units, one summary of each unit's worst path and of every path from an input port to an output port (`PHC_UNIT` for one unit) |
 | `make flops` | no | flop bits per unit and register group before technology mapping |
 | `make gate-sim` | no | one top-level test (`GATE_TEST`, `smoke` by default, seed `GATE_SEED`) in Verilator on the netlist of `make synth`, without the bound checkers |
 | `make gate-x` | no | the netlist of `make synth` in Icarus with the PDK's cell models, from X through reset, checking that 20 control outputs are known |
@@ -79,22 +80,23 @@ Peak is one 512-bit R beat per cycle.
 |---|---|---|---|
 | sequential 64-byte reads, per-bank refresh | at least 88% of peak | 100.0% | `make test` (perf_seq_read) |
 | random 64-byte reads | at least 65% of peak | 98.7% | `make test` (perf_rand_read) |
-| per-bank refresh cost on random reads, against refresh off | at most 3% | -0.4%, within the run-to-run spread (99.6% of peak with per-bank refresh, 99.2% with refresh off) | `make test` (perf_refresh_cost) |
+| per-bank refresh cost on random reads, against refresh off | at most 3% | -0.1%, within the run-to-run spread (98.8% of peak with per-bank refresh, 98.7% with refresh off) | `make test` (perf_refresh_cost) |
 | p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 65 cycles | `make test` (perf_latency) |
 | the same with all-bank refresh | reported only | 106 cycles | `make test` (perf_latency) |
-| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 191 of 192 runs pass, and the one failure is the listed known issue `withheld_faw_reads_idle_first`; 183 reset-value checks, 187 unit-testbench checks and 193 self-test checks pass | `make test` |
-| refresh engine proofs: debt bound, forced-close progress, claim implies a permitted REF, close requested with the force for a bank open in the cycle before, no claim during the exit phase after reset release and SRX, per mode | proved | all pass, k-induction at depth 8; the request-hold property allows the withdrawal of an opportunistic request on a queued bank | `make formal` |
+| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | @@TESTS@@ | `make test` |
+| refresh engine proofs with the grant taken from the bus a cycle after the pick and the tracker a cycle behind: debt bound, forced-close progress, claim implies a permitted REF, the request shown in a grant cycle is the one picked, close requested with the force for a bank open in the cycle before, no claim during the exit phase after reset release and SRX, per mode | proved | all pass, k-induction at depth 8; the request-hold property allows the withdrawal of an opportunistic request on a queued bank | `make formal` |
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
 | scheduler queue proofs at DEPTH 4: age order, nothing lost or duplicated, a linked entry after its write | proved | all pass, k-induction at depth 2 | `make formal` |
-| line and branch coverage of `rtl/`, over Verilator's coverage points (1,123 line and 396 branch points) | 90% each | 99.4% line, 98.5% branch | `make coverage` |
-| cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 282 of 291 hit, 9 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
-| planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
-| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | +573.5 ps | `make synth` |
-| cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 281,909 and 23,310 | `make synth` |
-| flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,300 | `make flops` |
-| synthesized netlist, one top-level test | passes | `smoke` seed 1 passes (11 checks, 67,107 cycles with the full device reset hold, 82 s for the test, 53 minutes with the netlist build beside other work) on the netlist of the RTL before the forced-close change, the queues' new pick and the style changes; not yet run on the current netlist | `make gate-sim` |
-| synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (171 s), on the netlist of the current RTL; on the netlist before the column type was held at zero between commands, the column type of pseudo-channel 1 stayed X | `make gate-x` |
+| line and branch coverage of `rtl/`, over Verilator's coverage points (@@COVPTS@@) | 90% each | @@COV@@ | `make coverage` |
+| cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | @@BINS@@ | `make coverage` |
+| planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | @@MUT@@ | `make mutants` |
+| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | @@SYNTH@@ | `make synth` |
+| worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | @@UNITS@@ | `make synth-units` |
+| cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | @@CELLS@@ | `make synth` |
+| flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,300, on the RTL before the unit boundaries were registered (not run since) | `make flops` |
+| synthesized netlist, one top-level test | passes | not run on the netlist of the current RTL; last passed (`smoke` seed 1, 11 checks, 67,107 cycles) on the netlist of the RTL before the forced-close change, the queues' new pick and the registered unit boundaries | `make gate-sim` |
+| synthesized netlist from X through reset, 20 control outputs | all known | @@GATEX@@ | `make gate-x` |
 
 Wall time in seconds of each `make ci` stage, from `.ci/run` in a fresh clone with an empty HOME on an
 8-core machine (Verification plan, Regression run). The first three rows are from an earlier tree with 163 test
@@ -133,12 +135,11 @@ gate-level runs, with the corners and columns of this table (Layout) and the sta
 Each line is a missed target, a weakness or an item not yet built, with its reason. No release is declared
 while layout is incomplete.
 
-- Layout (`make pnr`) is incomplete. The scheduler queues have a new pick, which has not been laid out yet, and the scheduler has not been laid out. On the RTL before it, the write queue routed with no violation but missed setup by 39.7 ps at the slow corner on paths from its column readiness inputs through the pick to its outputs, which the port budgets leave 1,150 ps, and the read queue had -465.3 ps after clock tree synthesis and was stopped in global routing. Up to floorplanning the new pick gains about 115 ps in both queues, which by the write queue's loss after routing would leave the read queue short. The scheduler's own paths from its inputs through a queue's pick to its outputs show -392 ps at floorplanning, and only a registered column and row decision, a cycle on every command, would close them in its own layout. The front end misses hold by 50.8 ps (best of three runs), and the read return path does not route, with about 8,000 and 12,154 violations in the first detailed-routing pass of its two runs. (Synthesis and layout, Layout runs).
-- `.ci/run` on the current tree was timed only on six cores of a machine loaded about three times over, at 49.6 minutes against the 30-minute aim on eight. The two-core figure (33.2 minutes) is from the tree before the queues' new pick and its four new tests, so the 80-minute limit on two cores has not been measured on the current tree.
+- Layout (`make pnr`) is incomplete. No unit has been laid out on the RTL with registered unit boundaries or under the port budgets that add up between units, so every row of the layout table is from older RTL and constraints. @@LAYOUT@@ On the RTL before the queues' new pick, the write queue routed with no violation but missed setup by 39.7 ps, and the read queue had -465.3 ps after clock tree synthesis and was stopped in global routing. The front end misses hold by 50.8 ps (best of three runs) and was not run again (Synthesis and layout, Layout runs).
+- @@CI@@
 - Hold repair adds many buffers, because the 50 ps clock uncertainty applies to hold as well (Synthesis and layout, Layout runs).
-- The design has 23,300 flops (`make flops`) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
+- The design had 23,300 flops (`make flops`, RTL before the registered unit boundaries, which add about 60 per tracker and a few in the scheduler and power unit) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
 - The wait bound past the age cap (Interface specification, Wait bound) is asserted in every test but not proved (Verification plan, Known weaknesses).
-- The power-down decision's path through three units is budgeted only as port delays in the unit-by-unit layout, and it meets timing in `make synth` (Synthesis and layout, Layout).
 - The device reset hold is checked only against its earliest release, because the interface specification gives no latest one. The design releases 3 cycles after the earliest, so a change that shortened its hold by up to 3 cycles would pass (Verification plan, Initialization hold).
 - The device model checks a PREA against the banks that are open, not against a bank whose internal precharge after RDA or WRA is still pending. Only the claim checker applies tRAS, tRTP and write recovery to such a bank, and only for forced closes (Verification plan, Known weaknesses).
 - The device model checks the refresh requirement in nanoseconds, with no allowance beyond the debt range and the tick rule's temperature lag, but not the debt in cycles, which only the refresh checker and the proofs check (Verification plan, Device model).
@@ -153,13 +154,22 @@ while layout is incomplete.
 - Nine cover-point bins and the register file's elaboration-time functions are excluded from coverage, each with its reason (Verification plan, Exclusions).
 - `idle_first_order` decides queued requests from the ports and assumes that the front end emits units in acceptance order, which the front-end unit note states and the interface specification does not.
 - Each traffic mix solves a pool of bursts (64 by default, 300 or 500 in the `rand_*` tests) and later bursts replay a pooled shape, so a shape the pool missed is not sent in that mix, and address windows must be powers of two aligned to their size (Verification plan, Random traffic).
-- The Murphi models leave out DECERR, refresh claims, the power unit's hold, more than one bank and reset (Protocol models, Ordering model and Pipeline model).
-- `pd_after_access` reaches the write-to-PDE spacing exactly but the read-to-PDE spacing only with four cycles to spare, because the idle condition waits for the issued-read FIFOs to empty.
+- The Murphi models leave out DECERR, refresh claims, the power unit's hold, more than one bank and reset (Protocol models, Ordering model and Pipeline model). The pipeline model describes the scheduler before its unit boundaries were registered, without the tracker's one-cycle lag and the masks for the command on the bus, and was not run again.
+- `pd_after_access` reaches the write-to-PDE spacing exactly but the read-to-PDE spacing only with cycles to spare, because the idle condition waits for the issued-read FIFOs to empty.
 - A read DECERR and a write DECERR in the same cycle give one DECERR pulse, and the sticky ERR bit still shows it (Interface specification, Control and status).
 - Software must change the address mapping only with no AXI traffic outstanding, because bursts cut by a switch can still be in the front end at the load (Interface specification, Address mapping).
-- With REFWAIT zero and a table with tRAS of one, a claim whose target the scheduler activates in the cycle the claim is decided gets its forced close one cycle after the earliest cycle that "as soon as timing allows" names (Interface specification, Opportunistic refresh and claims), because the refresh engine sees the bank open only in the first forced cycle (Refresh engine, Known limits). Every other forced close comes at the earliest cycle, which `ref_close_earliest` checks and the claim proof states.
+- An ACT issued in the cycle after the refresh engine picks a closed bank for a claim opens that bank before the claim can block it, and its forced close then follows one cycle after the first cycle its timing allows (Interface specification, Opportunistic refresh and claims). Every other forced close comes at the earliest cycle, which `ref_close_earliest` and the claim checker check.
 - A PHY read beat that arrives while reads are outstanding but was never requested is paired with the next issued read, so the data of later reads shifts and no error flag is set. The specification defines only a beat with no read outstanding (Errors).
 - `withheld_faw_reads_idle_first` fails by its own stimulus check: it counts no sample in which a refresh is held back from a bank it can show queued, because its read streams cannot be shown queued from the ports. It stays in the list of known issues, and every other check of it passes.
 - Claims do not reach the ports, so the claim checker takes the start of a claim from the refresh engine's claim mask, and a claim raised late is bounded only by the debt checks (Verification plan, Claim checker).
 - `insert_race` reaches the cycles just before a forced-close PREA by chance and repeats its all-bank stream up to eight times until it does.
 - The device model reports random PHY values in the first cycle of simulation, before the reset reaches the flops, and the testbench clears that log before the test starts.
+- With tRTW of 1 a WR comes two cycles after the RD or RDA that ends a read batch, not one, because the batch turns from registered queue state a cycle after the last read is picked (`timing_turnaround_pairs`, listed in `dv/known_issues.list`). Turning in the cycle of the pick would put the batch decision behind the column pick on the 3.0 ns path. The same holds on the RTL before the registered unit boundaries.
+- With tXP of 1 the first scheduler command after PDX comes two cycles after it, not one, because the tracker's readiness sees the end of power-down only once it counts PDX (`timing_power_pairs`, listed).
+- `ref_close_earliest` fails its own stimulus check in the all-bank phase: none of 40 forced closes has its PREA at the column stop, where at least 10 are expected. Every PREA and REF of the test came at the first cycle timing allows and the per-bank phases pass (listed).
+- The power unit decides PDE, SRE, SRX and the PREA of a switch from the trackers' readiness, which looks one cycle ahead, and its command reaches the buses two cycles after the decision, so each can follow its first legal cycle by one cycle (Interface specification, Issue of power commands). Its own command sequences (MRS after MRS, PDX after PDE, MR0 after SRX) are spaced exactly.
+- The debt-bound constraints take the power-down exit term inside a maximum with the claim's close, on the argument that REFWAIT runs during the exit and no column reaches the bank before PDX. The refresh proofs have no power-down, so the argument is checked only by `pd_hold_debt_bound` and the refresh checker, not proved.
+- A PREA of the refresh engine stays requested until granted, so it can go out after the scheduler has closed every bank, which costs a cycle and counts as a forced close. A PREA right after another PREA is masked, which no timing rule requires and neither requester can cause.
+- The exact-spacing tests measure isolated pairs, each queued behind a power-down exit, not pairs under load. The column pairs run at tRCD 4, and the explicit PRE pairs need an age cap of 1 to promote the row miss (Verification plan, PHY commands and timing).
+- `make synth-units` times the scheduler with its queue netlists inside, not the queue abstracts its layout reads, and checks no hold. The queues' budgets are measured from the current scheduler and must be measured again when it changes. The queues' column-row output feeds only the scheduler's bound checker and is a false path in the constraints. The tracker's readiness outputs keep @@BTTSLACK@@ before placement against their 2,750 ps output budget.
+- The AXI ready outputs of the front end follow the power unit's enable, and the APB read data follows the address and the status inputs, without a flop in the front end or the register file. These paths pass their budgets in `make synth-units` and are left combinational, because registering them would add a cycle to every AXI handshake or an APB wait state.
