@@ -460,7 +460,7 @@ plan alone.
        allowance, and the tracker's readiness has its own split that gives the pick its time.
      - ``make synth-units`` (every unit timed alone before layout, figures in Synthesis and layout); the
        constraint file states each split
-     - see Synthesis and layout
+     - every unit positive before layout; no layout yet
    * - 18
      - With tRCD of 2 the registered second-hit summary is stale at the first column after an ACT, so that
        column auto-precharges although more hits to the row are queued.

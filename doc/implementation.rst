@@ -216,12 +216,12 @@ looks ahead and the power unit registers its decisions.
      - ``phc_apb_paddr`` to ``phc_apb_prdata``
    * - ``phc_fpu``
      - −40.6
-     - +661.6
+     - +660.6
      - ``phc_fpu_state`` register to its port
    * - ``phc_ref``
      - +247.7
-     - +96.8
-     - ``phc_ref_target_q`` to ``phc_ref_req_ba`` through ten fanout buffers
+     - +102.0
+     - ``phc_ref_req_bank_q`` to ``phc_ref_req_ba``
 
 Before the registered boundaries every negative slack is on a path from port to port. The scheduler has 153
 such pairs of buses, from the tracker's readiness, the refresh engine's request, claim and force,
@@ -274,7 +274,8 @@ output, and the read queue's unused search outputs, false paths, and the worst q
 queue's column readiness to ``phc_sch_q_col_slot`` at +107.4 ps. The paths from port to port inside the
 queues are the pick. The refresh engine drove ``phc_ref_req_ba`` from the target register that its own
 compares also load, so fanout buffering left the port at the end of the chain (+96.8 ps). The request bank
-now has a register of its own.
+now has a register of its own, and the port gains 5.2 ps, because the register still drives a fanout tree
+to the port's buffers.
 
 Flops
 -----
