@@ -274,8 +274,7 @@ output, and the read queue's unused search outputs, false paths, and the worst q
 queue's column readiness to ``phc_sch_q_col_slot`` at +107.4 ps. The paths from port to port inside the
 queues are the pick. The refresh engine drove ``phc_ref_req_ba`` from the target register that its own
 compares also load, so fanout buffering left the port at the end of the chain (+96.8 ps). The request bank
-now has a register of its own, and the port gains 5.2 ps, because the register still drives a fanout tree
-to the port's buffers.
+now has a register of its own, which gains 5.2 ps at the port.
 
 Flops
 -----
