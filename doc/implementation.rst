@@ -220,8 +220,8 @@ looks ahead and the power unit registers its decisions.
      - ``phc_fpu_state`` register to its port
    * - ``phc_ref``
      - +247.7
-     - +102.0
-     - ``phc_ref_req_bank_q`` to ``phc_ref_req_ba``
+     - +96.8
+     - ``phc_ref_target_q`` to ``phc_ref_req_ba`` through ten fanout buffers
 
 Before the registered boundaries every negative slack is on a path from port to port. The scheduler has 153
 such pairs of buses, from the tracker's readiness, the refresh engine's request, claim and force,
@@ -273,8 +273,9 @@ checker reads, so the scheduler's synthesis removes the logic behind it. The con
 output, and the read queue's unused search outputs, false paths, and the worst queue path is the read
 queue's column readiness to ``phc_sch_q_col_slot`` at +107.4 ps. The paths from port to port inside the
 queues are the pick. The refresh engine drove ``phc_ref_req_ba`` from the target register that its own
-compares also load, so fanout buffering left the port at the end of the chain (+96.8 ps). The request bank
-now has a register of its own, which gains 5.2 ps at the port.
+compares also load, so fanout buffering leaves the port at the end of the chain (+96.8 ps). A register of
+its own for the request bank gained 5.2 ps, but the inductions of three refresh proofs no longer closed with
+the second register, so it was not kept.
 
 Flops
 -----

@@ -99,8 +99,6 @@ module phc_ref (
   reg phc_ref_forced_q;
   reg [PHC_T_REFWAIT_W-1:0] phc_ref_wait_q;
   reg [PHC_BANK_W-1:0] phc_ref_target_q;
-  // copy of the target for the scheduler, kept apart from the engine's own compares
-  reg [PHC_BANK_W-1:0] phc_ref_req_bank_q;
   reg [PHC_NUM_BANK-1:0] phc_ref_claim_q;
   reg [PHC_NUM_BANK-1:0] phc_ref_force_q;
   reg phc_ref_req_valid_q;
@@ -281,7 +279,6 @@ module phc_ref (
       phc_ref_forced_q <= 1'b0;
       phc_ref_wait_q <= {PHC_T_REFWAIT_W{1'b0}};
       phc_ref_target_q <= {PHC_BANK_W{1'b0}};
-      phc_ref_req_bank_q <= {PHC_BANK_W{1'b0}};
       phc_ref_claim_q <= {PHC_NUM_BANK{1'b0}};
       phc_ref_force_q <= {PHC_NUM_BANK{1'b0}};
       phc_ref_req_valid_q <= 1'b0;
@@ -346,7 +343,6 @@ module phc_ref (
 
         // new claim or opportunistic refresh
         phc_ref_target_q   <= phc_ref_all_bank ? {PHC_BANK_W{1'b0}} : phc_ref_pick;
-        phc_ref_req_bank_q <= phc_ref_all_bank ? {PHC_BANK_W{1'b0}} : phc_ref_pick;
         phc_ref_req_type_q <= phc_ref_type_ref;
         if (phc_ref_claim_due) begin
           phc_ref_claimed_q <= 1'b1;
@@ -375,8 +371,8 @@ module phc_ref (
   assign phc_ref_force = phc_ref_force_q;
   assign phc_ref_req_valid = phc_ref_req_valid_q;
   assign phc_ref_req_type = phc_ref_req_type_q;
-  assign phc_ref_req_bg = phc_ref_req_bank_q[PHC_BANK_W-1:PHC_BA_W];
-  assign phc_ref_req_ba = phc_ref_req_bank_q[PHC_BA_W-1:0];
+  assign phc_ref_req_bg = phc_ref_target_q[PHC_BANK_W-1:PHC_BA_W];
+  assign phc_ref_req_ba = phc_ref_target_q[PHC_BA_W-1:0];
   assign phc_ref_req_urgent = phc_ref_req_urgent_q;
   assign phc_ref_debt = phc_ref_debt_q;
   assign phc_ref_cnt_refab = phc_ref_cnt_refab_q;

@@ -92,7 +92,7 @@ Peak is one 512-bit R beat per cycle.
 | cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | @@BINS@@ | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | @@MUT@@ | `make mutants` |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | @@SYNTH@@ | `make synth` |
-| worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | every unit positive on the current RTL: scheduler +263.2 ps, read queue +107.4, write queue +228.9, read return path +732.5, tracker +232.5, front end +632.0, register file +619.8, power unit +660.6, refresh engine +102.0. The target exits 1 because it also fails on every path from an input port to an output port without a flop, and 26 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
+| worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | every unit positive on the current RTL: scheduler +263.2 ps, read queue +107.4, write queue +228.9, read return path +732.5, tracker +232.5, front end +632.0, register file +619.8, power unit +660.6, refresh engine +96.8. The target exits 1 because it also fails on every path from an input port to an output port without a flop, and 26 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
 | cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | @@CELLS@@ | `make synth` |
 | flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,300, on the RTL before the unit boundaries were registered (not run since) | `make flops` |
 | synthesized netlist, one top-level test | passes | not run on the netlist of the current RTL; last passed (`smoke` seed 1, 11 checks, 67,107 cycles) on the netlist of the RTL before the forced-close change, the queues' new pick and the registered unit boundaries | `make gate-sim` |
@@ -171,5 +171,5 @@ while layout is incomplete.
 - The debt-bound constraints take the power-down exit term inside a maximum with the claim's close, on the argument that REFWAIT runs during the exit and no column reaches the bank before PDX. The refresh proofs have no power-down, so the argument is checked only by `pd_hold_debt_bound` and the refresh checker, not proved.
 - A PREA of the refresh engine stays requested until granted, so it can go out after the scheduler has closed every bank, which costs a cycle and counts as a forced close. A PREA right after another PREA is masked, which no timing rule requires and neither requester can cause.
 - The exact-spacing tests measure isolated pairs, each queued behind a power-down exit, not pairs under load. The column pairs run at tRCD 4, and the explicit PRE pairs need an age cap of 1 to promote the row miss (Verification plan, PHY commands and timing).
-- `make synth-units` times the scheduler with its queue netlists inside, not the queue abstracts its layout reads, and checks no hold. The queues' budgets are measured from the current scheduler and must be measured again when it changes. The queues' column-row output feeds only the scheduler's bound checker and is a false path in the constraints. The tracker's readiness outputs keep +232.5 ps and the refresh engine's request bank +102.0 ps before placement, which clock tree synthesis will take into.
+- `make synth-units` times the scheduler with its queue netlists inside, not the queue abstracts its layout reads, and checks no hold. The queues' budgets are measured from the current scheduler and must be measured again when it changes. The queues' column-row output feeds only the scheduler's bound checker and is a false path in the constraints. The tracker's readiness outputs keep +232.5 ps and the refresh engine's request bank +96.8 ps before placement, which clock tree synthesis will take into.
 - The AXI ready outputs of the front end follow the power unit's enable and configuration, and the APB read data, PSLVERR and PREADY follow the APB inputs and the status inputs, without a flop in the front end or the register file. These 26 paths from an input port to a block port pass their budgets in `make synth-units` by 619.8 ps or more, but the architecture allows no path from port to port, so the target exits 1 on them. Registering them would move the freeze of the AXI port by a cycle and add an APB wait state, both visible in the interface specification, and was not done.
