@@ -598,6 +598,15 @@ pass of detailed routing, more than the first run, and had not finished when the
 window probes left out the ports, which now crowd the top and bottom edges, so the pin placement is the
 next suspect.
 
+The read return path's third run registers the write mask per 64-bit lane, so no net drives the mask pins of
+the whole reorder buffer, and widens the die so that its ports sit four tracks apart on the top and bottom
+edges. It passed global routing in 28 minutes, the first of its runs to reach detailed routing with the
+ports in place, but the machine's memory limit stopped detailed routing at 30% of the first pass (14 GB),
+with 2,613 violations at that point. The front end's run with one clock leaf buffer per RAM macro at 30%
+utilization was stopped by hand in global routing, whose overflow did not resolve. A run at 25% with the
+write data buffer macros placed by hand in facing pairs (``syn/asap7/fe_macros.tcl``) had not finished at
+the time of writing. Both runs use the RTL and constraints from before the unit boundaries were registered.
+
 The write queue's first run, on the RTL before the scheduler's older-hit fix, had 25,171 cells after global
 routing in a 94 µm square die at 37% utilization (3,085 µm²). Its worst setup slack after global routing was
 −20.6 ps at the slow corner, on 26 endpoints. Every failing path runs from the column readiness inputs

@@ -96,7 +96,7 @@ Peak is one 512-bit R beat per cycle.
 | cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | @@CELLS@@ | `make synth` |
 | flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,300, on the RTL before the unit boundaries were registered (not run since) | `make flops` |
 | synthesized netlist, one top-level test | passes | not run on the netlist of the current RTL; last passed (`smoke` seed 1, 11 checks, 67,107 cycles) on the netlist of the RTL before the forced-close change, the queues' new pick and the registered unit boundaries | `make gate-sim` |
-| synthesized netlist from X through reset, 20 control outputs | all known | @@GATEX@@ | `make gate-x` |
+| synthesized netlist from X through reset, 20 control outputs | all known | not run on the netlist of the current RTL; last all known (171 s) on the netlist of the RTL before the registered unit boundaries | `make gate-x` |
 
 Wall time in seconds of each `make ci` stage, from `.ci/run` in a fresh clone with an empty HOME on an
 8-core machine (Verification plan, Regression run). The first three rows are from an earlier tree with 163 test
@@ -135,7 +135,7 @@ gate-level runs, with the corners and columns of this table (Layout) and the sta
 Each line is a missed target, a weakness or an item not yet built, with its reason. No release is declared
 while layout is incomplete.
 
-- Layout (`make pnr`) is incomplete. No unit has been laid out on the RTL with registered unit boundaries or under the port budgets that add up between units, so every row of the layout table is from older RTL and constraints. @@LAYOUT@@ On the RTL before the queues' new pick, the write queue routed with no violation but missed setup by 39.7 ps, and the read queue had -465.3 ps after clock tree synthesis and was stopped in global routing. The front end misses hold by 50.8 ps (best of three runs) and was not run again (Synthesis and layout, Layout runs).
+- Layout (`make pnr`) is incomplete. No unit has been laid out on the RTL with registered unit boundaries or under the port budgets that add up between units, so every row of the layout table is from older RTL and constraints. The read return path, with a write-mask flop per lane and a wider die whose ports sit four tracks apart on the top and bottom edges, passed global routing for the first time, but its detailed routing was stopped by the machine's memory limit (14 GB) at 30% of the first pass, with 2,613 violations at that point. The front end's run with one clock leaf buffer per RAM macro was stopped by hand in global routing at 30% utilization, where the overflow did not resolve, and a run at 25% with the write data buffer macros placed by hand was in progress at this landing. Both runs used the RTL and constraints from before the registered unit boundaries. On the RTL before the queues' new pick, the write queue routed with no violation but missed setup by 39.7 ps, and the read queue had -465.3 ps after clock tree synthesis and was stopped in global routing. The front end misses hold by 50.8 ps (best of three runs) and was not run again (Synthesis and layout, Layout runs).
 - @@CI@@
 - Hold repair adds many buffers, because the 50 ps clock uncertainty applies to hold as well (Synthesis and layout, Layout runs).
 - The design had 23,300 flops (`make flops`, RTL before the registered unit boundaries, which add about 60 per tracker and a few in the scheduler and power unit) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
