@@ -83,13 +83,13 @@ Peak is one 512-bit R beat per cycle.
 | per-bank refresh cost on random reads, against refresh off | at most 3% | -0.1%, within the run-to-run spread (98.8% of peak with per-bank refresh, 98.7% with refresh off) | `make test` (perf_refresh_cost) |
 | p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 65 cycles | `make test` (perf_latency) |
 | the same with all-bank refresh | reported only | 106 cycles | `make test` (perf_latency) |
-| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | @@TESTS@@ | `make test` |
+| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 212 of 218 runs pass, and the six failures are listed known issues (`ref_close_earliest`, `timing_power_pairs` and `timing_turnaround_pairs` on two seeds each, `withheld_faw_reads_idle_first`); 183 reset-value checks, 202 unit-testbench checks and 193 self-test checks pass | `make test` |
 | refresh engine proofs with the grant taken from the bus a cycle after the pick and the tracker a cycle behind: debt bound, forced-close progress, claim implies a permitted REF, the request shown in a grant cycle is the one picked, close requested with the force for a bank open in the cycle before, no claim during the exit phase after reset release and SRX, per mode | proved | all pass, k-induction at depth 8; the request-hold property allows the withdrawal of an opportunistic request on a queued bank | `make formal` |
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
 | scheduler queue proofs at DEPTH 4: age order, nothing lost or duplicated, a linked entry after its write | proved | all pass, k-induction at depth 2 | `make formal` |
-| line and branch coverage of `rtl/`, over Verilator's coverage points (@@COVPTS@@) | 90% each | @@COV@@ | `make coverage` |
-| cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | @@BINS@@ | `make coverage` |
+| line and branch coverage of `rtl/`, over Verilator's coverage points (1,252 line and 423 branch points) | 90% each | 99.1% line, 98.3% branch | `make coverage` |
+| cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 289 of 300 hit, 11 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | @@MUT@@ | `make mutants` |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | @@SYNTH@@ | `make synth` |
 | worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | every unit positive on the current RTL: scheduler +263.2 ps, read queue +107.4, write queue +228.9, read return path +732.5, tracker +232.5, front end +632.0, register file +619.8, power unit +660.6, refresh engine +96.8. The target exits 1 because it also fails on every path from an input port to an output port without a flop, and 26 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
@@ -151,7 +151,7 @@ while layout is incomplete.
 - The scheduler queue proof takes the link bit as given, so the scheduler's choice of the linked write is checked in simulation only (Scheduler, Formal proof).
 - A scheduler queue drops an insert into a full queue when no column is picked in the same cycle. This cannot happen while reorder-buffer and write-buffer slots equal the queue depths, and a bound assertion checks that none arrives.
 - Planted fault 1 leaves the logic unchanged and is proved equivalent by eqy at DEPTH 4 only, because eqy needs over an hour at the product depths (Verification plan, Planted faults).
-- Nine cover-point bins and the register file's elaboration-time functions are excluded from coverage, each with its reason (Verification plan, Exclusions).
+- Eleven cover-point bins and the register file's elaboration-time functions are excluded from coverage, each with its reason (Verification plan, Exclusions).
 - `idle_first_order` decides queued requests from the ports and assumes that the front end emits units in acceptance order, which the front-end unit note states and the interface specification does not.
 - Each traffic mix solves a pool of bursts (64 by default, 300 or 500 in the `rand_*` tests) and later bursts replay a pooled shape, so a shape the pool missed is not sent in that mix, and address windows must be powers of two aligned to their size (Verification plan, Random traffic).
 - The Murphi models leave out DECERR, refresh claims, the power unit's hold, more than one bank and reset (Protocol models, Ordering model and Pipeline model). The pipeline model describes the scheduler before its unit boundaries were registered, without the tracker's one-cycle lag and the masks for the command on the bus, and was not run again.
