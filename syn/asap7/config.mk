@@ -50,6 +50,11 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_s
   -macro_clustering_max_diameter 2
 endif
 
+# global routing of the front end at 30% overflowed on two edges, one on M4 and one on M6
+ifeq ($(PHC_UNIT),phc_fe)
+export CORE_UTILIZATION = 25
+endif
+
 # the macro placer left pin edges 4 um from the next macro, so the macros are placed by hand, ports off their edges
 ifeq ($(PHC_UNIT),phc_rrp)
 export MACRO_PLACEMENT_TCL = $(PHC_ROOT)/syn/asap7/rrp_macros.tcl
