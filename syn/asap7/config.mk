@@ -50,9 +50,15 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_s
   -macro_clustering_max_diameter 2
 endif
 
-# global routing of the front end at 30% overflowed on two edges, one on M4 and one on M6
+# The macro placer faced pin edges of the write data buffer to the backs of other macros 4 um away, and
+# global routing overflowed there at 30% and at 25% utilization. The macros are placed by hand in facing
+# pairs, with room for cells and ports between the array and the side edges.
 ifeq ($(PHC_UNIT),phc_fe)
-export CORE_UTILIZATION = 25
+export MACRO_PLACEMENT_TCL = $(PHC_ROOT)/syn/asap7/fe_macros.tcl
+export CORE_UTILIZATION :=
+export DIE_AREA = 0 0 190 146
+export CORE_AREA = 1.08 1.08 188.92 144.92
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 endif
 
 # the macro placer left pin edges 4 um from the next macro, so the macros are placed by hand, ports off their edges
