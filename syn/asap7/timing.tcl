@@ -61,7 +61,9 @@ proc phc_named {out label through to} {
 set pick [get_pins -quiet -hierarchical {g_pc?0?.u_sch/*}]
 set btt_d [get_pins -quiet -hierarchical {g_pc?0?.u_btt/*/D}]
 phc_named $named "pick to tracker counter load" $pick $btt_d
-set act [get_pins -quiet -hierarchical {g_pc?0?.u_sch/phc_sch_phy_row_*_q*/QN g_pc?0?.u_sch/phc_sch_phy_row_*_q*/Q}]
+# the row bus registers take the name of the port they drive when synthesis keeps the hierarchy
+set act [get_pins -quiet -hierarchical {g_pc?0?.u_sch/phc_sch_phy_row_*_q*/QN g_pc?0?.u_sch/phc_sch_phy_row_*_q*/Q
+  g_pc?0?.u_sch/phc_phy_row_*/QN g_pc?0?.u_sch/phc_phy_row_*/Q}]
 set flags [get_pins -quiet -hierarchical {g_pc?0?.u_sch/u_rq.u_queue/phc_sch_q_flag_q*/D}]
 phc_named $named "ACT row-hit broadcast" $act $flags
 close $named
