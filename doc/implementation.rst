@@ -604,8 +604,9 @@ edges. It passed global routing in 28 minutes, the first of its runs to reach de
 ports in place, but the machine's memory limit stopped detailed routing at 30% of the first pass (14 GB),
 with 2,613 violations at that point. The front end's run with one clock leaf buffer per RAM macro at 30%
 utilization was stopped by hand in global routing, whose overflow did not resolve. A run at 25% with the
-write data buffer macros placed by hand in facing pairs (``syn/asap7/fe_macros.tcl``) had not finished at
-the time of writing. Both runs use the RTL and constraints from before the unit boundaries were registered.
+write data buffer macros placed by hand in facing pairs (``syn/asap7/fe_macros.tcl``) passes every
+criterion: 20,727 cells, 5,956.9 µm² at 22.1% utilization, +505.4 ps setup at the slow corner, +4.2 ps hold
+at the fast corner and no routing violation, in 75 minutes. Both runs use the RTL and constraints from before the unit boundaries were registered.
 
 The write queue's first run, on the RTL before the scheduler's older-hit fix, had 25,171 cells after global
 routing in a 94 µm square die at 37% utilization (3,085 µm²). Its worst setup slack after global routing was

@@ -91,9 +91,9 @@ Peak is one 512-bit R beat per cycle.
 | line and branch coverage of `rtl/`, over Verilator's coverage points (1,252 line and 423 branch points) | 90% each | 99.1% line, 98.3% branch | `make coverage` |
 | cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 289 of 300 hit, 11 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
-| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | +573.5 ps on the RTL before the registered unit boundaries; the run on the current RTL had not finished at this landing | `make synth` |
+| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | +573.5 ps; the worst path of the clock group is +855.4 ps, from the scheduler's row bus valid to its empty flag, and the ACT row-hit broadcast +1,155.3 ps | `make synth` |
 | worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | every unit positive on the current RTL: scheduler +263.2 ps, read queue +107.4, write queue +228.9, read return path +732.5, tracker +232.5, front end +632.0, register file +619.8, power unit +660.6, refresh engine +96.8. The target exits 1 because it also fails on every path from an input port to an output port without a flop, and 26 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
-| cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 281,909 and 23,310, same run on the RTL before the registered unit boundaries | `make synth` |
+| cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 282,128 and 23,514 | `make synth` |
 | flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,300, on the RTL before the unit boundaries were registered (not run since) | `make flops` |
 | synthesized netlist, one top-level test | passes | not run on the netlist of the current RTL; last passed (`smoke` seed 1, 11 checks, 67,107 cycles) on the netlist of the RTL before the forced-close change, the queues' new pick and the registered unit boundaries | `make gate-sim` |
 | synthesized netlist from X through reset, 20 control outputs | all known | not run on the netlist of the current RTL; last all known (171 s) on the netlist of the RTL before the registered unit boundaries | `make gate-x` |
@@ -105,6 +105,7 @@ so the total is less than their sum. CI aims at 30 minutes on eight cores and mu
 | cores | lint | elab | formal | mutant-base | test | coverage | mutants | total |
 |---|---|---|---|---|---|---|---|---|
 | 8, beside a two-core synthesis, a layout paused | 86 | 51 | 153 | 346 | 857 | 13 | 679 | 1,549 (25.8 minutes) |
+| 2, pinned with `taskset`, beside a synthesis and a layout on the other six | 117 | 86 | 552 | 1,112 | 2,395 | 12 | 1,236 | 3,643 (60.7 minutes) |
 
 ### Layout
 
@@ -113,7 +114,7 @@ gate-level runs, with the corners and columns of this table (Layout) and the sta
 
 | unit | top module | cells | flops | area (um^2) | utilization | setup WC (ps) | hold BC (ps) | routing DRC | make target |
 |---|---|---|---|---|---|---|---|---|---|
-| front end | `phc_fe` | 16,216 | 1,056 | 5,763.0 | 33.4% | +483.6 | -50.8 (miss) | 0 | `make pnr PHC_UNIT=phc_fe` |
+| front end | `phc_fe` | 20,727 | 1,056 | 5,956.9 | 22.1% | +505.4 | +4.2 | 0 | `make pnr PHC_UNIT=phc_fe` |
 | refresh engine (one) | `phc_ref` | 1,930 | 126 | 200.3 | 47.2% | +1048.7 | +6.8 | 0 | `make pnr PHC_UNIT=phc_ref` |
 | frequency and power unit | `phc_fpu` | 7,459 | 525 | 734.3 | 56.6% | +785.1 | +7.3 | 0 | `make pnr PHC_UNIT=phc_fpu` |
 | register file | `phc_regs` | 12,672 | 1,394 | 1416.3 | 49.8% | +237.3 | +5.8 | 0 | `make pnr PHC_UNIT=phc_regs` |
@@ -128,8 +129,8 @@ gate-level runs, with the corners and columns of this table (Layout) and the sta
 Each line is a missed target, a weakness or an item not yet built, with its reason. No release is declared
 while layout is incomplete.
 
-- Layout (`make pnr`) is incomplete. No unit has been laid out on the RTL with registered unit boundaries or under the port budgets that add up between units, so every row of the layout table is from older RTL and constraints. The read return path, with a write-mask flop per lane and a wider die whose ports sit four tracks apart on the top and bottom edges, passed global routing for the first time, but its detailed routing was stopped by the machine's memory limit (14 GB) at 30% of the first pass, with 2,613 violations at that point. The front end's run with one clock leaf buffer per RAM macro was stopped by hand in global routing at 30% utilization, where the overflow did not resolve, and a run at 25% with the write data buffer macros placed by hand was in progress at this landing. Both runs used the RTL and constraints from before the registered unit boundaries. On the RTL before the queues' new pick, the write queue routed with no violation but missed setup by 39.7 ps, and the read queue had -465.3 ps after clock tree synthesis and was stopped in global routing. The front end misses hold by 50.8 ps (best of three runs) and was not run again (Synthesis and layout, Layout runs).
-- `.ci/run` on the current tree was measured once, on eight cores beside a two-core synthesis with a layout paused, in 25.8 minutes. It was not measured on an idle eight-core machine or pinned to two cores, so the 80-minute limit on two cores is not shown for this tree.
+- Layout (`make pnr`) is incomplete. No unit has been laid out on the RTL with registered unit boundaries or under the port budgets that add up between units, so every row of the layout table is from older RTL and constraints. The read return path, with a write-mask flop per lane and a wider die whose ports sit four tracks apart on the top and bottom edges, passed global routing for the first time, but its detailed routing was stopped by the machine's memory limit (14 GB) at 30% of the first pass, with 2,613 violations at that point. The front end's run with one clock leaf buffer per RAM macro was stopped by hand in global routing at 30% utilization, where the overflow did not resolve. At 25% utilization with the write data buffer macros placed by hand in facing pairs it passes every criterion (+505.4 ps setup at the slow corner, +4.2 ps hold at the fast corner, no routing violation), on the RTL without the registered port valid and under the old port budgets. Both runs used the RTL and constraints from before the registered unit boundaries. On the RTL before the queues' new pick, the write queue routed with no violation but missed setup by 39.7 ps, and the read queue had -465.3 ps after clock tree synthesis and was stopped in global routing. (Synthesis and layout, Layout runs).
+- `.ci/run` on the current tree was measured on eight cores beside a two-core synthesis (25.8 minutes) and pinned to two cores beside work on the other six (60.7 minutes), not on an idle machine.
 - Hold repair adds many buffers, because the 50 ps clock uncertainty applies to hold as well (Synthesis and layout, Layout runs).
 - The design had 23,300 flops (`make flops`, RTL before the registered unit boundaries, which add about 60 per tracker and a few in the scheduler and power unit) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
 - The wait bound past the age cap (Interface specification, Wait bound) is asserted in every test but not proved (Verification plan, Known weaknesses).
