@@ -114,9 +114,8 @@ Synthesis
 counts and times the netlist at the slow corner with zero wire load after fanout buffering
 (``syn/asap7/timing.tcl``). The netlist it leaves in ``build/synth`` is the one the gate-level checks run.
 
-The last run, on the current RTL, gave the cells and flops of each unit below. The two schedulers are
-three quarters of the cells, and the queues' pick, whose search over the entries runs ahead of the column
-and row inputs (Scheduler, Pick), added about 39,000 of them to the run before it.
+The last run, on the current RTL with its registered unit boundaries, gave the cells and flops of each unit
+below. The two schedulers are three quarters of the cells.
 
 .. list-table::
    :header-rows: 1
@@ -126,32 +125,32 @@ and row inputs (Scheduler, Pick), added about 39,000 of them to the run before i
      - Cells
      - Flops
    * - scheduler (both)
-     - 206,940
-     - 10,920
+     - 206,232
+     - 10,966
    * - read return path
-     - 29,094
-     - 5,266
+     - 29,386
+     - 5,284
    * - tracker (both)
-     - 21,984
-     - 3,872
+     - 22,320
+     - 3,980
    * - register file
      - 8,565
      - 1,394
    * - front end
-     - 8,315
-     - 1,074
+     - 8,319
+     - 1,075
    * - frequency and power unit
-     - 4,303
-     - 525
+     - 4,486
+     - 556
    * - refresh engine (both)
-     - 2,683
+     - 2,795
      - 252
 
-The worst slack of every path group is +573.5 ps. The worst path between flops, +720.7 ps, runs from a read
-queue entry's bank to the row-hit flag of another entry, and the scheduler's registered row command into the
-tracker's precharge readiness has +746.1 ps. The run before the new pick had 243,020 cells and +360.5 ps,
-from the scheduler's registered row valid into the tracker's ACT readiness. A run with the unit budgets in
-the constraint file gave the same figures, because the synthesis of ``phc_top`` has only ports of the block.
+The worst slack of every path group is +573.5 ps, as on the RTL before the registered boundaries, and the
+worst path between flops, +855.4 ps, runs from the scheduler's row bus valid to its empty flag. The ACT
+row-hit broadcast from the row bus registers into the queue flags has +1,155.3 ps, and the bus registers
+into the tracker's readiness +2,168.6 ps, where the RTL before the registered boundaries had +746.1 ps from
+the pick. The whole design has 282,128 cells and 23,514 flops.
 
 Unit timing before layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
