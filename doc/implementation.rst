@@ -149,8 +149,8 @@ below. The two schedulers are three quarters of the cells.
 The worst slack of every path group is +573.5 ps, as on the RTL before the registered boundaries, and the
 worst path between flops, +855.4 ps, runs from the scheduler's row bus valid to its empty flag. The ACT
 row-hit broadcast from the row bus registers into the queue flags has +1,155.3 ps, and the bus registers
-into the tracker's readiness +2,168.6 ps, where the RTL before the registered boundaries had +746.1 ps from
-the pick. The whole design has 282,128 cells and 23,514 flops.
+into the tracker's readiness +2,168.6 ps, against +746.1 ps into the tracker's precharge readiness
+before the registered boundaries. The whole design has 282,128 cells and 23,514 flops.
 
 Unit timing before layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
