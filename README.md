@@ -96,7 +96,7 @@ Peak is one 512-bit R beat per cycle.
 | cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 282,128 and 23,514 | `make synth` |
 | flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,300, on the RTL before the unit boundaries were registered (not run since) | `make flops` |
 | synthesized netlist, one top-level test | passes | not run on the netlist of the current RTL; last passed (`smoke` seed 1, 11 checks, 67,107 cycles) on the netlist of the RTL before the forced-close change, the queues' new pick and the registered unit boundaries | `make gate-sim` |
-| synthesized netlist from X through reset, 20 control outputs | all known | all known from cycle 18 before the release of reset through 1,000 cycles after it (145 s), on the netlist of the current RTL | `make gate-x` |
+| synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (145 s), on the netlist of the current RTL | `make gate-x` |
 
 Wall time in seconds of each `make ci` stage of the current tree with 218 test runs, from `.ci/run` in a
 fresh clone with an empty HOME (Verification plan, Regression run). The first five stages run side by side,
