@@ -118,8 +118,10 @@
       pw_claim_pde_at = pw_claim_cycle;
       pw_claim_first = -1;
       pw_claim_pde_count++;
+`ifndef PHC_GATE
       pw_claim_pde_debt[0] = int'($signed(u_dut.g_pc[0].u_ref.u_phc_ref_chk.phc_ref_debt));
       pw_claim_pde_debt[1] = int'($signed(u_dut.g_pc[1].u_ref.u_phc_ref_chk.phc_ref_debt));
+`endif
     end
 
     for (int pc = 0; pc < 2; pc++) begin
