@@ -286,7 +286,7 @@ technology mapping (``proc``, ``opt``, ``memory -nomap``). ``scripts/flop_groups
 of every flop cell and the bits of every array that the ASAP7 build keeps in flops. The count agrees with
 ``make synth`` to within a few tens of flops per unit (24,112 against 24,120 in all, on the RTL before the
 changes below). Every figure counts both pseudo-channels. The table is from the RTL before the registered
-switch drain and the interval lengths of the refresh engine, and the current RTL has 23,300.
+switch drain and the interval lengths of the refresh engine, and the current RTL has 23,316.
 
 .. list-table::
    :header-rows: 1
@@ -570,15 +570,24 @@ The refresh engine, the power unit, the register file and the tracker pass every
 RTL and constraints. The tracker's two routing violations of its earlier runs, metal spacing on M5 between
 the clock pin and table-input pins on the neighbouring tracks, are gone with its pins on every other track.
 
-The front end's layout figures are from its second run, before the change to one clock leaf buffer
-per RAM macro. Its hold miss, the best of three runs, is at the address pins of a write data buffer macro
-whose clock leaf wire was shared with a second macro, so after routing the macro's clock arrived about
-200 ps after the flops' instead of the estimated 78 ps. The fix, one leaf buffer per macro, has been
-measured only up to global routing on a copy of a placement, where the worst hold at the macro pins went
-from −138.7 ps to −6.4 ps. The third run, with the fix, stopped in global routing with two overflowing edges
-(one on M4, one on M6). A lower routing layer adjustment for the units with RAM macros was set in the
-configuration but never took effect, because the platform's global routing script sets its own, so the
-setting was removed.
+The front end passes every criterion in its fifth run. Its earlier runs missed hold at the address pins
+of a write data buffer macro whose clock leaf wire was shared with a second macro, so after routing that
+macro's clock arrived about 200 ps after the flops' instead of the estimated 78 ps (−50.8 ps at the fast
+corner, the best of three runs). The clock tree now gives each macro a leaf buffer of its own where it can,
+and 14 of the 18 macros have one. The other four (columns 3 and 5 of both pseudo-channels) are driven from
+the two branch buffers of the macro tree. The worst hold slack is +4.2 ps, at the write address pins of a
+macro with its own leaf buffer.
+
+The macro placer had faced pin edges of the write data buffer to the backs of other macros 4 µm away, and
+global routing overflowed there, on two edges in the third run at 30% utilization and on about 1,400 after
+25 extra iterations of the fourth run at 25%. The macros are now placed by hand
+(``syn/asap7/fe_macros.tcl``). Column c of both pseudo-channels takes the same write data bits, so the two
+face each other across a 28 µm channel of standard cells. The nine pairs stand in three columns of three in
+the middle of a 190 µm by 146 µm die, about 23 µm from each side edge, and ports may use every edge. Global
+routing of that placement uses 7.1% of the routing resources with no overflow, and detailed routing left
+2,528 violations after its first pass and none after its fifth. A lower routing layer adjustment for the
+units with RAM macros was set in the configuration but never took effect, because the platform's global
+routing script sets its own, so the setting was removed.
 
 The read return path's first run stopped in detailed routing after more than four hours, with about 8,000
 violations left after most of the first iteration. Global routing of the same configuration has no
@@ -588,14 +597,20 @@ next macro, where the halos leave no room for cells. A further 260 ports sat on 
 macros. Detailed routing of a window cut from that placement left 1,319 violations after the first pass and
 14 after the fourth, against 657 and 2 for a hand placement. The macros are now placed by hand in four
 columns of four (``syn/asap7/rrp_macros.tcl``), every pin edge facing a 24 µm channel, and no ports go on
-the left and right edges. Global routing of that placement has no overflow and 4.4% less wire. The write
-mask of each pseudo-channel drives 512 macro pins across 143 µm, and its setup slack after clock tree
-synthesis was +30.7 ps at the slow corner with placement estimates, so it can fail after routing. A
-registered mask bit per macro column would remove that path. The second full run, with the hand
-placement, repaired that path to +9.7 ps after global routing but left 12,154 violations after the first
-pass of detailed routing, more than the first run, and had not finished when these figures were taken. The
-window probes left out the ports, which now crowd the top and bottom edges, so the pin placement is the
-next suspect.
+the left and right edges. Global routing of that placement has no overflow and 4.4% less wire. The second
+full run, with the hand placement, left 12,154 violations after the first pass of detailed routing, more
+than the first run, and had not finished when these figures were taken. In that run the write mask of each
+pseudo-channel, one flop driving 512 macro pins across 143 µm, had +9.7 ps of setup slack after global
+routing. Each 64-bit lane of the reorder buffer now has a mask flop of its own, so a mask net drives the 64
+pins of one macro.
+
+The window probes left out the ports, which crowded the top and bottom edges. The third run therefore has
+a 210 µm by 152 µm die (25.8% utilization) with its ports four tracks apart, which fills half of the 2,174
+slots on those two edges. Global routing had no overflow, with 14.5% of the routing resources used, and
+the worst slack after it was +857.5 ps for setup at the slow corner and +10.0 ps for hold at the fast
+corner. Detailed routing was stopped by the kernel 30% into its first pass, with 2,613 violations, when the
+machine ran out of memory with the run at 14 GB beside other jobs. It has been restarted from the global
+routing result.
 
 The read return path's third run registers the write mask per 64-bit lane, so no net drives the mask pins of
 the whole reorder buffer, and widens the die so that its ports sit four tracks apart on the top and bottom
@@ -687,6 +702,7 @@ flight. That change has not been made.
 The refresh engine was laid out again after the forced close moved to the edge of the force mask, and
 still passes every criterion.
 
-Hold repair added 2,641 hold buffers after clock tree synthesis in the front end's third run. In the runs
+Hold repair added 4,927 hold buffers after clock tree synthesis in the front end's fifth run and 12,084 in
+the read return path's third run. In the runs
 on the current RTL it added 127 in the refresh engine (before its last change), 82 in the write queue, 923 in the power unit, 1,202 in the register file and
 3 in the tracker.

@@ -47,8 +47,10 @@ grant.
 Storage
 -------
 
-The reorder buffer is 64 × 512 bits per pseudo-channel in ``phc_ram_1r1w`` with two write-mask groups, one
-per beat. The ordering table, the issued-read FIFOs and the output queue are flops.
+The reorder buffer is 64 × 512 bits per pseudo-channel in ``phc_ram_1r1w`` with eight write-mask groups of
+64 bits, four per beat. Each group's mask bit comes from a flop of its own, a copy of the beat parity, so
+that in layout no flop drives the mask pins of the whole buffer but only those of one RAM macro. The
+ordering table, the issued-read FIFOs and the output queue are flops.
 
 Single-cycle loops
 ------------------

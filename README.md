@@ -129,7 +129,7 @@ gate-level runs, with the corners and columns of this table (Layout) and the sta
 Each line is a missed target, a weakness or an item not yet built, with its reason. No release is declared
 while layout is incomplete.
 
-- Layout (`make pnr`) is incomplete. No unit has been laid out on the RTL with registered unit boundaries or under the port budgets that add up between units, so every row of the layout table is from older RTL and constraints. The read return path, with a write-mask flop per lane and a wider die whose ports sit four tracks apart on the top and bottom edges, passed global routing for the first time, but its detailed routing was stopped by the machine's memory limit (14 GB) at 30% of the first pass, with 2,613 violations at that point. The front end's run with one clock leaf buffer per RAM macro was stopped by hand in global routing at 30% utilization, where the overflow did not resolve. At 25% utilization with the write data buffer macros placed by hand in facing pairs it passes every criterion (+505.4 ps setup at the slow corner, +4.2 ps hold at the fast corner, no routing violation), on the RTL without the registered port valid and under the old port budgets. Both runs used the RTL and constraints from before the registered unit boundaries. On the RTL before the queues' new pick, the write queue routed with no violation but missed setup by 39.7 ps, and the read queue had -465.3 ps after clock tree synthesis and was stopped in global routing. (Synthesis and layout, Layout runs).
+- Layout (`make pnr`) is incomplete. No unit has been laid out on the RTL with registered unit boundaries or under the port budgets that add up between units, so every row of the layout table is from older RTL and constraints. The read return path, with a write-mask flop per lane and a wider die whose ports sit four tracks apart on the top and bottom edges, passed global routing for the first time, but its detailed routing was stopped twice by the machine's memory limit, at 30% of the first pass with 2,613 violations (14 GB) and, restarted from global routing, at 80% of the first pass with 7,825 violations (17.3 GB). The front end's run with one clock leaf buffer per RAM macro was stopped by hand in global routing at 30% utilization, where the overflow did not resolve. At 25% utilization with the write data buffer macros placed by hand in facing pairs it passes every criterion (+505.4 ps setup at the slow corner, +4.2 ps hold at the fast corner, no routing violation), on the RTL without the registered port valid and under the old port budgets. Both runs used the RTL and constraints from before the registered unit boundaries. On the RTL before the queues' new pick, the write queue routed with no violation but missed setup by 39.7 ps, and the read queue had -465.3 ps after clock tree synthesis and was stopped in global routing. (Synthesis and layout, Layout runs).
 - `.ci/run` on the current tree was measured on eight cores beside a two-core synthesis (25.8 minutes) and pinned to two cores beside work on the other six (60.7 minutes), not on an idle machine.
 - Hold repair adds many buffers, because the 50 ps clock uncertainty applies to hold as well (Synthesis and layout, Layout runs).
 - The design had 23,300 flops (`make flops`, RTL before the registered unit boundaries, which add about 60 per tracker and a few in the scheduler and power unit) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
