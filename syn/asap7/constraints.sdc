@@ -60,9 +60,19 @@ phc_budget in * 900 $unit_min
 phc_budget out * 2250 $unit_min
 
 # ports of the block
-set block_ports {rst_n phc_axi_* phc_apb_* phc_phy_* phc_dev_* phc_clk_* phc_temp_hot}
+# In a unit run rst_n and phc_temp_hot come from the flops of the reset synchronizer and the temperature
+# synchronizer, so they keep the unit budget, and recovery and removal are timed at the unit's flops.
+set block_ports {phc_axi_* phc_apb_* phc_phy_* phc_dev_* phc_clk_*}
+if {[current_design] eq "phc_top"} {
+  lappend block_ports rst_n phc_temp_hot
+}
 phc_budget in $block_ports 900 100
 phc_budget out $block_ports 900 100
+
+# every input is driven by a typical buffer, and every output drives a buffer input (0.6 fF) and about
+# 50 um of route between units at the platform's 0.17 fF/um
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [phc_ports in *]
+set_load 10 [all_outputs]
 
 if {[current_design] ne "phc_top"} {
   # The scheduler's bus registers drive the PHY and the tracker. In a unit run they are budgeted as a
@@ -169,9 +179,11 @@ proc phc_false_from {pattern} {
   }
 }
 
-# reset is asserted asynchronously and released through the reset synchronizer
-phc_false_from rst_n
-# these inputs are asynchronous and enter through the two-flop synchronizer
-phc_false_from {phc_temp_hot phc_clk_ack}
+if {[current_design] eq "phc_top"} {
+  # reset is asserted asynchronously and released through the reset synchronizer
+  phc_false_from rst_n
+  # these inputs are asynchronous and enter through the two-flop synchronizer
+  phc_false_from {phc_temp_hot phc_clk_ack}
+}
 # the granted point is held stable while the acknowledge is high and is sampled after it is synchronized
 phc_false_from phc_clk_ack_point*
