@@ -43,6 +43,16 @@ registers: an ACT sets the flags of its bank by row, and PRE, PREA, RDA, WRA, RE
 them. An ACT is on the bus one cycle after its pick, and its flags are set at the end of that cycle, so a
 column command can be picked in the next cycle, which tRCD of at least two allows.
 
+The summaries that the row command and the batch turn read in the same cycle take each flag as the bus
+command of that cycle updates it (``phc_sch_q_flag_upd``), as the hit counts do: whether the queue needs a
+row command (``phc_sch_q_needs_row``), whether it can progress (``phc_sch_q_progress``) and its per-bank
+hits for the other queue's progress (``phc_sch_q_queue_hit``). An entry whose ACT is on the bus needs no row
+command in that cycle, so the other queue's ACT can follow it in the next cycle when tRRD allows, and a hit
+whose bank the bus closes needs one again. The per-bank hits are formed from the registered flags and
+corrected per bank, with the bank of an ACT holding the entries of its row and a closed bank none, because a
+correction per entry would lengthen the other queue's progress and the turn behind it. The column and row
+picks read the registered flags, which the masks for the bus command keep safe.
+
 An inserted entry takes its flag from the same state: the tracker's bank state and open row, changed by
 the bus commands of its own cycle (an ACT on the bus sets it by row, a closing command clears it). The pick
 of the insert cycle reaches the new entry through the update of the next cycle, like every queued entry,

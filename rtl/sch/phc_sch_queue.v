@@ -182,6 +182,7 @@ module phc_sch_queue #(
 
   // per-entry terms
   wire [DEPTH-1:0] phc_sch_q_flag_upd;
+  wire [DEPTH-1:0] phc_sch_q_act_match;
   wire [DEPTH-1:0] phc_sch_q_link_upd;
   wire [DEPTH-1:0] phc_sch_q_col_base;
   wire [DEPTH-1:0] phc_sch_q_act_cand;
@@ -209,6 +210,8 @@ module phc_sch_queue #(
       assign phc_sch_q_old_next[j] = phc_sch_q_old_count_q == j;
 
       assign phc_sch_q_bank_hot[j*PHC_NUM_BANK+:PHC_NUM_BANK] = BANK_ONE << phc_sch_q_ent_bank;
+      assign phc_sch_q_act_match[j] = phc_sch_q_upd_bank == phc_sch_q_ent_bank &&
+          phc_sch_q_upd_row == phc_sch_q_ent_row;
       assign phc_sch_q_flag_upd[j] =
           (phc_sch_q_upd_act && phc_sch_q_upd_bank == phc_sch_q_ent_bank) ?
           (phc_sch_q_upd_row == phc_sch_q_ent_row) :
@@ -234,18 +237,18 @@ module phc_sch_queue #(
             !phc_sch_q_flag_q[j] && phc_sch_q_pre_ok[phc_sch_q_ent_bank];
       end
 
-      // progress by time alone
+      // progress by time alone, with the flags as the bus command leaves them
       if (j == 0) begin : g_head_block
         // a promoted head waits only for older hits of the other queue
         assign phc_sch_q_blocked[j] = phc_sch_q_link_q[j] ||
             phc_sch_q_force[phc_sch_q_ent_bank] ||
-            (!phc_sch_q_flag_q[j] && (phc_sch_q_claim[phc_sch_q_ent_bank] ||
+            (!phc_sch_q_flag_upd[j] && (phc_sch_q_claim[phc_sch_q_ent_bank] ||
             (phc_sch_q_promo ? phc_sch_q_other_older_hit[phc_sch_q_ent_bank] :
              phc_sch_q_other_queue_hit[phc_sch_q_ent_bank])));
       end else begin : g_tail_block
         assign phc_sch_q_blocked[j] = phc_sch_q_link_q[j] ||
             phc_sch_q_force[phc_sch_q_ent_bank] ||
-            (!phc_sch_q_flag_q[j] && (phc_sch_q_claim[phc_sch_q_ent_bank] ||
+            (!phc_sch_q_flag_upd[j] && (phc_sch_q_claim[phc_sch_q_ent_bank] ||
             phc_sch_q_other_queue_hit[phc_sch_q_ent_bank])) ||
             (phc_sch_q_promo && phc_sch_q_ent_bank == phc_sch_q_head_bank_q && phc_sch_q_blocked[0]);
       end
@@ -405,6 +408,8 @@ module phc_sch_queue #(
   // one-hot field muxes
   reg [PHC_NUM_BANK-1:0] phc_sch_q_older_hit_d;
   reg [PHC_NUM_BANK-1:0] phc_sch_q_older_second_hit_d;
+  reg [PHC_NUM_BANK-1:0] phc_sch_q_hit_reg;
+  reg phc_sch_q_act_row_hit;
   integer i;
   always @(*) begin
     phc_sch_q_col_bank = {PHC_BANK_W{1'b0}};
@@ -420,7 +425,8 @@ module phc_sch_queue #(
     phc_sch_q_search_slot = {PHC_WSLOT_W{1'b0}};
     phc_sch_q_older_hit_d = {PHC_NUM_BANK{1'b0}};
     phc_sch_q_older_second_hit_d = {PHC_NUM_BANK{1'b0}};
-    phc_sch_q_queue_hit = {PHC_NUM_BANK{1'b0}};
+    phc_sch_q_hit_reg = {PHC_NUM_BANK{1'b0}};
+    phc_sch_q_act_row_hit = 1'b0;
     phc_sch_q_busy_d = {PHC_NUM_BANK{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
       phc_sch_q_col_bank = phc_sch_q_col_bank |
@@ -450,14 +456,25 @@ module phc_sch_queue #(
       phc_sch_q_older_second_hit_d = phc_sch_q_older_second_hit_d |
           ({PHC_NUM_BANK{phc_sch_q_valid_q[i] & phc_sch_q_flag_upd[i] & phc_sch_q_older_second[i]}} &
            phc_sch_q_bank_hot[i*PHC_NUM_BANK+:PHC_NUM_BANK]);
-      phc_sch_q_queue_hit = phc_sch_q_queue_hit |
+      phc_sch_q_hit_reg = phc_sch_q_hit_reg |
           ({PHC_NUM_BANK{phc_sch_q_valid_q[i] & phc_sch_q_flag_q[i]}} &
            phc_sch_q_bank_hot[i*PHC_NUM_BANK+:PHC_NUM_BANK]);
+      phc_sch_q_act_row_hit = phc_sch_q_act_row_hit | (phc_sch_q_valid_q[i] & phc_sch_q_act_match[i]);
       phc_sch_q_busy_d = phc_sch_q_busy_d |
           ({PHC_NUM_BANK{phc_sch_q_valid_q[i] & !(phc_sch_q_col_oh[i] & phc_sch_q_col_valid)}} &
            phc_sch_q_bank_hot[i*PHC_NUM_BANK+:PHC_NUM_BANK]);
     end
     if (phc_sch_q_ins_valid) phc_sch_q_busy_d = phc_sch_q_busy_d | (BANK_ONE << phc_sch_q_ins_bank);
+  end
+
+  // Hits as the bus command leaves them, per bank rather than per entry, which keeps them off the
+  // long path of the other queue's progress: the bank of an ACT holds the entries of its row, and a
+  // closed bank none.
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_upd_act_hot = phc_sch_q_upd_act ?
+      (BANK_ONE << phc_sch_q_upd_bank) : {PHC_NUM_BANK{1'b0}};
+  always @(*) begin
+    phc_sch_q_queue_hit = (phc_sch_q_hit_reg & ~phc_sch_q_upd_close & ~phc_sch_q_upd_act_hot) |
+        (phc_sch_q_upd_act_hot & {PHC_NUM_BANK{phc_sch_q_act_row_hit}});
   end
 
   // per-bank hit count, saturating at two
@@ -485,7 +502,8 @@ module phc_sch_queue #(
   assign phc_sch_q_act_valid = |(phc_sch_q_act_ok & phc_sch_q_act_any);
   assign phc_sch_q_row_valid = phc_sch_q_act_valid || |(phc_sch_q_pre_ok & phc_sch_q_pre_any) ||
       phc_sch_q_head_pre;
-  assign phc_sch_q_needs_row = |(phc_sch_q_valid_q & ~phc_sch_q_flag_q & ~phc_sch_q_link_q);
+  // an entry whose ACT is on the bus needs no more, and one whose bank the bus closes needs one
+  assign phc_sch_q_needs_row = |(phc_sch_q_valid_q & ~phc_sch_q_flag_upd & ~phc_sch_q_link_q);
   assign phc_sch_q_head_valid_q = phc_sch_q_valid_q[0];
   assign phc_sch_q_head_bank_q = phc_sch_q_bank_q[0+:PHC_BANK_W];
   assign phc_sch_q_head_link = phc_sch_q_valid_q[0] && phc_sch_q_link_q[0];
