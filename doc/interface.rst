@@ -679,6 +679,10 @@ high watermark (SCH_WM.HIGH) and back to reads at the low watermark (SCH_WM.LOW)
 least MIN_BATCH column commands. It turns at once when its queue is empty, when none of its units can
 progress by time alone, or when the oldest read waits for a queued write to the same unit. A promoted unit
 can hold back the watermark turns (see `Age cap`_).
+A turn costs no cycle. It is decided with every column command up to the one on the bus counted, so the
+first column command of the new batch can follow the last one of the old batch in the next cycle, and it
+comes at the first cycle the timing rules allow (tRTW after a read, WL + 2 + tWTR_S or tWTR_L after a
+write) when nothing else holds it.
 
 A read column command also needs room in the issued-read FIFO of the pseudo-channel, which has 32 entries.
 A read holds its entry from its column command until its second beat is captured, RL + 3 cycles later.

@@ -108,14 +108,26 @@ waits for the minimum batch. The batch also switches at once when its queue is e
 progress by time alone (every entry waits on a link, a claim or a row command of the other queue), or when
 the oldest read is linked to a queued write.
 
+The switch (``phc_sch_switch``) is decided in cycle T from registered state, which already holds the column
+command picked in T − 1, and it applies to the pick of T itself: the batch of the pick is
+``phc_sch_batch_q`` inverted by the switch (``phc_sch_batch``), and ``phc_sch_batch_q`` takes it at the end
+of T. Both queues search for their column and row commands in every cycle, and the batch only enables one
+queue's column command and selects the row request, so the decision runs beside the searches and meets them
+at the end of the pick. When the last read of a batch is picked in T − 1, the first write can therefore be
+picked in T and follow the read on the bus by one cycle, which tRTW of one allows, and likewise for every
+other reason of a turn. A column command picked in the cycle of a switch is the first of the new batch, for
+the minimum batch count and for ``phc_sch_promo_done_q``. The queues' promotion inputs are their own age
+flags, because the column enable already confines a promotion to the current batch, so the decision does
+not pass through the promoted pick.
+
 Two holds keep a promoted head from being passed over. A batch keeps its first promoted head until that
 head issues, and ``phc_sch_promo_done_q`` records that it has, so the next promoted head of the same queue
 does not hold the batch again. A batch of the other queue is kept while the promoted head waits on it
 (``phc_sch_rd_needs_wr``, ``phc_sch_wr_needs_rd``), that is while the head is a linked read or while the
 other queue holds row hits to its bank that entered before it. Such a head does not hold its own batch,
-which instead turns after its minimum. The switch decision reads only registered queue outputs and the
-registered flag, and the flag is set from the queue's own column pick, so the pick gains no path. A column
-to the promoted head's bank is the head's, because younger entries of that bank are masked.
+which instead turns after its minimum. The switch decision reads only registered state, and the flag is
+set from the queue's own column pick. A column to the promoted head's bank is the head's, because younger
+entries of that bank are masked.
 
 Bus masks
 ~~~~~~~~~
@@ -207,7 +219,9 @@ The critical paths run from the tracker's readiness registers and the bus regist
 the pick to the bus registers, and from the bus registers through the tracker's counters to its readiness
 registers. The masks decode only the bus registers and the table flags, in parallel with the queues'
 search. The per-bank "any hit" and "second hit" summaries and the promoted head's age flag are registered
-a cycle ahead, and flag updates come from the bus registers.
+a cycle ahead, and flag updates come from the bus registers. The batch switch is formed from the queues'
+registered outputs and their progress flags in parallel with the search, and enters each queue as its
+column enable, which gates only the final choice and the removal of the picked entry.
 
 The "second hit" summary that decides auto-precharge is registered at the end of the ACT's bus cycle from
 the flags as that ACT updates them, so it counts every queued hit of the row at the first column command,

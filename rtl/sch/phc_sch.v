@@ -149,8 +149,9 @@ module phc_sch (
   // free-running time stamp
   reg [TS_W-1:0] phc_sch_now_q;
 
-  // batch state, 1 = writes
+  // batch state, 1 = writes, and the batch of this cycle's pick
   reg phc_sch_batch_q;
+  wire phc_sch_batch;
   reg [PHC_C_MIN_BATCH_W-1:0] phc_sch_batch_cnt_q;
   reg phc_sch_promo_done_q;
   reg [PHC_BG_W-1:0] phc_sch_last_bg_q;
@@ -428,8 +429,8 @@ module phc_sch (
   wire [PHC_NUM_BANK-1:0] phc_sch_act_ok =
       (phc_btt_act_ok | phc_sch_act_after_pre) & ~phc_sch_act_mask & ~phc_ref_claim;
 
-  wire phc_sch_promo_rd = !phc_sch_batch_q && phc_sch_rq_over_q;
-  wire phc_sch_promo_wr = phc_sch_batch_q && phc_sch_wq_over_q;
+  wire phc_sch_promo_rd = !phc_sch_batch && phc_sch_rq_over_q;
+  wire phc_sch_promo_wr = phc_sch_batch && phc_sch_wq_over_q;
 
   // column winner
   wire phc_sch_col_win = phc_sch_rq_col_valid || phc_sch_wq_col_valid;
@@ -449,19 +450,19 @@ module phc_sch (
       (phc_sch_col_win_ap ? PHC_COL_RDA : PHC_COL_RD);
 
   // scheduler row request
-  wire phc_sch_cur_row_valid = phc_sch_batch_q ? phc_sch_wq_row_valid : phc_sch_rq_row_valid;
-  wire phc_sch_cur_needs_row = phc_sch_batch_q ? phc_sch_wq_needs_row : phc_sch_rq_needs_row;
+  wire phc_sch_cur_row_valid = phc_sch_batch ? phc_sch_wq_row_valid : phc_sch_rq_row_valid;
+  wire phc_sch_cur_needs_row = phc_sch_batch ? phc_sch_wq_needs_row : phc_sch_rq_needs_row;
   wire phc_sch_other_act_valid = !phc_sch_cur_needs_row &&
-      (phc_sch_batch_q ? phc_sch_rq_act_valid : phc_sch_wq_act_valid);
+      (phc_sch_batch ? phc_sch_rq_act_valid : phc_sch_wq_act_valid);
   wire phc_sch_sched_valid = phc_sch_cur_row_valid || phc_sch_other_act_valid;
   wire phc_sch_sched_act = phc_sch_cur_row_valid ?
-      (phc_sch_batch_q ? phc_sch_wq_row_act : phc_sch_rq_row_act) : 1'b1;
+      (phc_sch_batch ? phc_sch_wq_row_act : phc_sch_rq_row_act) : 1'b1;
   wire [PHC_BANK_W-1:0] phc_sch_sched_bank = phc_sch_cur_row_valid ?
-      (phc_sch_batch_q ? phc_sch_wq_row_bank : phc_sch_rq_row_bank) :
-      (phc_sch_batch_q ? phc_sch_rq_act_bank : phc_sch_wq_act_bank);
+      (phc_sch_batch ? phc_sch_wq_row_bank : phc_sch_rq_row_bank) :
+      (phc_sch_batch ? phc_sch_rq_act_bank : phc_sch_wq_act_bank);
   wire [PHC_ROW_W-1:0] phc_sch_sched_addr = phc_sch_cur_row_valid ?
-      (phc_sch_batch_q ? phc_sch_wq_row_addr : phc_sch_rq_row_addr) :
-      (phc_sch_batch_q ? phc_sch_rq_act_addr : phc_sch_wq_act_addr);
+      (phc_sch_batch ? phc_sch_wq_row_addr : phc_sch_rq_row_addr) :
+      (phc_sch_batch ? phc_sch_rq_act_addr : phc_sch_wq_act_addr);
 
   // refresh request legality
   wire [PHC_BANK_W-1:0] phc_sch_ref_bank = {phc_ref_req_bg, phc_ref_req_ba};
@@ -557,10 +558,10 @@ module phc_sch (
       .phc_sch_q_ins_link(phc_sch_ins_link),
       .phc_sch_q_ins_link_slot(phc_sch_wq_search_slot),
       .phc_sch_q_now(phc_sch_now_q),
-      .phc_sch_q_col_enable(phc_sch_col_allowed && !phc_sch_batch_q),
+      .phc_sch_q_col_enable(phc_sch_col_allowed && !phc_sch_batch),
       .phc_sch_q_col_ok(phc_sch_rd_col_ok),
       .phc_sch_q_last_bg(phc_sch_last_bg_q),
-      .phc_sch_q_promo(phc_sch_promo_rd),
+      .phc_sch_q_promo(phc_sch_rq_over_q),
       .phc_sch_q_promo_pre_ok(phc_sch_promo_rd_pre),
       .phc_sch_q_act_ok(phc_sch_act_ok),
       .phc_sch_q_pre_ok(phc_sch_pre_ok),
@@ -631,10 +632,10 @@ module phc_sch (
       .phc_sch_q_ins_link(phc_sch_ins_link),
       .phc_sch_q_ins_link_slot(phc_sch_wq_search_slot),
       .phc_sch_q_now(phc_sch_now_q),
-      .phc_sch_q_col_enable(phc_sch_col_allowed && phc_sch_batch_q),
+      .phc_sch_q_col_enable(phc_sch_col_allowed && phc_sch_batch),
       .phc_sch_q_col_ok(phc_sch_wr_col_ok),
       .phc_sch_q_last_bg(phc_sch_last_bg_q),
-      .phc_sch_q_promo(phc_sch_promo_wr),
+      .phc_sch_q_promo(phc_sch_wq_over_q),
       .phc_sch_q_promo_pre_ok(phc_sch_promo_wr_pre),
       .phc_sch_q_act_ok(phc_sch_act_ok),
       .phc_sch_q_pre_ok(phc_sch_pre_ok),
@@ -725,6 +726,10 @@ module phc_sch (
         (phc_sch_wq_count_q <= phc_sch_wm_low || phc_sch_rq_over_q || phc_sch_wr_needs_rd)));
   wire phc_sch_switch = phc_sch_batch_q ? phc_sch_to_read : phc_sch_to_write;
 
+  // The turn applies to the pick of the cycle that decides it. Both queues pick in parallel and the
+  // turn only selects between them, so it waits for no pick.
+  assign phc_sch_batch = phc_sch_batch_q ^ phc_sch_switch;
+
   // younger entries of a promoted head's bank take no column, so a column there is the head's
   wire phc_sch_promo_issue =
       (phc_sch_promo_rd && phc_sch_rq_col_valid && phc_sch_rq_col_bank == phc_sch_rq_head_bank_q) ||
@@ -746,13 +751,16 @@ module phc_sch (
       phc_sch_other_hit_q <= phc_sch_other_hit_d;
       phc_sch_bank_busy_q <= phc_sch_rq_busy_d | phc_sch_wq_busy_d;
       if (phc_sch_col_win) phc_sch_last_bg_q <= phc_sch_col_win_bank[PHC_BANK_W-1-:PHC_BG_W];
-      if (phc_sch_promo_issue) phc_sch_promo_done_q <= 1'b1;
+      // the column of a turn cycle is the first of the new batch
       if (phc_sch_switch) begin
         phc_sch_batch_q <= !phc_sch_batch_q;
-        phc_sch_promo_done_q <= 1'b0;
-        phc_sch_batch_cnt_q <= {PHC_C_MIN_BATCH_W{1'b0}};
-      end else if (phc_sch_col_win && phc_sch_batch_cnt_q != {PHC_C_MIN_BATCH_W{1'b1}}) begin
-        phc_sch_batch_cnt_q <= phc_sch_batch_cnt_q + 1'b1;
+        phc_sch_promo_done_q <= phc_sch_promo_issue;
+        phc_sch_batch_cnt_q <= {{(PHC_C_MIN_BATCH_W - 1) {1'b0}}, phc_sch_col_win};
+      end else begin
+        if (phc_sch_promo_issue) phc_sch_promo_done_q <= 1'b1;
+        if (phc_sch_col_win && phc_sch_batch_cnt_q != {PHC_C_MIN_BATCH_W{1'b1}}) begin
+          phc_sch_batch_cnt_q <= phc_sch_batch_cnt_q + 1'b1;
+        end
       end
     end
   end
@@ -815,8 +823,10 @@ module phc_sch (
     end
   end
 
-  wire phc_sch_seq_busy_d = |phc_sch_seq_valid_d || phc_sch_seq_valid_q[0] ||
-      phc_sch_seq_data_q || phc_sch_seq_beat1_q;
+  // a write issue always sets a stage of the line, so it stands in for the line's next state and
+  // keeps the column pick off the wide OR
+  wire phc_sch_seq_busy_d = |phc_sch_seq_valid_q || phc_sch_wr_issue || phc_sch_seq_data_q ||
+      phc_sch_seq_beat1_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
