@@ -70,6 +70,9 @@ module phc_sch_chk (
     phc_sch_rq_head_link,
     phc_sch_rq_older_hit_q,
     phc_sch_wq_older_hit_q,
+    phc_sch_rq_needs_row,
+    phc_sch_wq_needs_row,
+    phc_sch_batch,
     phc_fpu_cfg,
     phc_fpu_tbl,
     phc_sch_wdb_rd_en,
@@ -88,7 +91,10 @@ module phc_sch_chk (
     phc_chk_wq_flag_vec,
     phc_chk_wq_ts_vec,
     phc_chk_rq_old_count,
-    phc_chk_wq_old_count
+    phc_chk_wq_old_count,
+    phc_chk_rq_row_vec,
+    phc_chk_rq_link_vec,
+    phc_chk_wq_link_vec
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -169,6 +175,9 @@ module phc_sch_chk (
   input logic phc_sch_rq_head_link;
   input logic [PHC_NUM_BANK-1:0] phc_sch_rq_older_hit_q;
   input logic [PHC_NUM_BANK-1:0] phc_sch_wq_older_hit_q;
+  input logic phc_sch_rq_needs_row;
+  input logic phc_sch_wq_needs_row;
+  input logic phc_sch_batch;
   // only the scheduler fields are read here
   /* verilator lint_off UNUSEDSIGNAL */
   input logic [PHC_CFG_W-1:0] phc_fpu_cfg;
@@ -191,6 +200,9 @@ module phc_sch_chk (
   input logic [PHC_WQ_DEPTH*CHK_TS_W-1:0] phc_chk_wq_ts_vec;
   input logic [PHC_RSLOT_W:0] phc_chk_rq_old_count;
   input logic [PHC_WSLOT_W:0] phc_chk_wq_old_count;
+  input logic [PHC_RQ_DEPTH*PHC_ROW_W-1:0] phc_chk_rq_row_vec;
+  input logic [PHC_RQ_DEPTH-1:0] phc_chk_rq_link_vec;
+  input logic [PHC_WQ_DEPTH-1:0] phc_chk_wq_link_vec;
 
   // pick of this cycle, on the bus in the next
   wire [PHC_BANK_W-1:0] phc_chk_row_bank = phc_sch_row_win_bank;
@@ -220,6 +232,7 @@ module phc_sch_chk (
       (phc_phy_col_type == PHC_COL_WR || phc_phy_col_type == PHC_COL_WRA);
   wire phc_chk_bus_ap = phc_phy_col_valid &&
       (phc_phy_col_type == PHC_COL_RDA || phc_phy_col_type == PHC_COL_WRA);
+  wire phc_chk_bus_sre = phc_phy_row_valid && phc_phy_row_type == PHC_ROW_SRE;
 
   // table values, each rule of the interface specification taken separately
   function automatic int phc_chk_field(int lsb, int width);
@@ -371,6 +384,55 @@ module phc_sch_chk (
   a_ap_last_hit :
   assert property (@(posedge clk) disable iff (!rst_n)
     phc_sch_col_win && phc_chk_col_is_ap |-> !phc_chk_hits_more);
+
+  // Whether a queue needs a row command counts the bank state that the bus command of this cycle
+  // leaves, so the other queue's ACT can follow an ACT of the batch in the next cycle.
+  logic [PHC_NUM_BANK-1:0] phc_chk_open_after;
+  logic [PHC_ROW_W-1:0] phc_chk_row_after[PHC_NUM_BANK];
+  logic phc_chk_rq_needs;
+  logic phc_chk_wq_needs;
+  always_comb begin
+    for (int b = 0; b < PHC_NUM_BANK; b++) begin
+      phc_chk_open_after[b] = phc_btt_bank_open[b];
+      phc_chk_row_after[b]  = phc_btt_bank_row[b*PHC_ROW_W+:PHC_ROW_W];
+      if (phc_chk_bus_prea || phc_chk_bus_refab || phc_chk_bus_sre ||
+          ((phc_chk_bus_pre || phc_chk_bus_refpb) && int'(phc_chk_bus_row_bank) == b) ||
+          (phc_chk_bus_ap && int'(phc_chk_bus_col_bank) == b))
+        phc_chk_open_after[b] = 1'b0;
+      if (phc_chk_bus_act && int'(phc_chk_bus_row_bank) == b) begin
+        phc_chk_open_after[b] = 1'b1;
+        phc_chk_row_after[b]  = phc_phy_row_addr;
+      end
+    end
+    phc_chk_rq_needs = 1'b0;
+    for (int i = 0; i < PHC_RQ_DEPTH; i++) begin
+      logic [PHC_BANK_W-1:0] bank;
+      bank = phc_chk_rq_bank_vec[i*PHC_BANK_W+:PHC_BANK_W];
+      if (phc_chk_rq_valid_vec[i] && !phc_chk_rq_link_vec[i] && !(phc_chk_open_after[bank] &&
+          phc_chk_row_after[bank] == phc_chk_rq_row_vec[i*PHC_ROW_W+:PHC_ROW_W]))
+        phc_chk_rq_needs = 1'b1;
+    end
+    phc_chk_wq_needs = 1'b0;
+    for (int i = 0; i < PHC_WQ_DEPTH; i++) begin
+      logic [PHC_BANK_W-1:0] bank;
+      bank = phc_chk_wq_bank_vec[i*PHC_BANK_W+:PHC_BANK_W];
+      if (phc_chk_wq_valid_vec[i] && !phc_chk_wq_link_vec[i] && !(phc_chk_open_after[bank] &&
+          phc_chk_row_after[bank] == phc_chk_wq_row_vec[i*PHC_ROW_W+:PHC_ROW_W]))
+        phc_chk_wq_needs = 1'b1;
+    end
+  end
+  a_needs_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_sch_rq_needs_row == phc_chk_rq_needs && phc_sch_wq_needs_row == phc_chk_wq_needs);
+
+  // A turn for an empty queue applies to the pick of the cycle that sees it empty, so the first
+  // column command of the new batch can follow the last one of the old batch in the next cycle.
+  a_turn_to_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_sch_rq_count_q == '0 && phc_sch_wq_count_q != '0 |-> phc_sch_batch);
+  a_turn_to_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_sch_wq_count_q == '0 && phc_sch_rq_count_q != '0 |-> !phc_sch_batch);
 
   // registered outputs against the bus
   a_grant_on_bus :
@@ -788,5 +850,8 @@ bind phc_sch phc_sch_chk u_phc_sch_chk (
     .phc_chk_wq_flag_vec(u_wq.u_queue.phc_sch_q_flag_q),
     .phc_chk_wq_ts_vec(u_wq.u_queue.phc_sch_q_ts_q),
     .phc_chk_rq_old_count(u_rq.u_queue.phc_sch_q_old_count_q),
-    .phc_chk_wq_old_count(u_wq.u_queue.phc_sch_q_old_count_q)
+    .phc_chk_wq_old_count(u_wq.u_queue.phc_sch_q_old_count_q),
+    .phc_chk_rq_row_vec(u_rq.u_queue.phc_sch_q_row_q),
+    .phc_chk_rq_link_vec(u_rq.u_queue.phc_sch_q_link_q),
+    .phc_chk_wq_link_vec(u_wq.u_queue.phc_sch_q_link_q)
 );
