@@ -48,10 +48,11 @@ command of that cycle updates it (``phc_sch_q_flag_upd``), as the hit counts do:
 row command (``phc_sch_q_needs_row``), whether it can progress (``phc_sch_q_progress``) and its per-bank
 hits for the other queue's progress (``phc_sch_q_queue_hit``). An entry whose ACT is on the bus needs no row
 command in that cycle, so the other queue's ACT can follow it in the next cycle when tRRD allows, and a hit
-whose bank the bus closes needs one again. The per-bank hits are formed from the registered flags and
-corrected per bank, with the bank of an ACT holding the entries of its row and a closed bank none, because a
-correction per entry would lengthen the other queue's progress and the turn behind it. The column and row
-picks read the registered flags, which the masks for the bus command keep safe.
+whose bank the bus closes needs one again. The per-bank hit counts (``phc_sch_q_hit_ge1`` and
+``phc_sch_q_hit_ge2``, the first of which is also ``phc_sch_q_queue_hit``) are counted over the registered
+flags and corrected per bank: the bank of an ACT holds the entries of its row, counted apart, and a closed
+bank none. A correction per entry would lengthen the other queue's progress and the turn behind it. The
+column and row picks read the registered flags, which the masks for the bus command keep safe.
 
 An inserted entry takes its flag from the same state: the tracker's bank state and open row, changed by
 the bus commands of its own cycle (an ACT on the bus sets it by row, a closing command clears it). The pick

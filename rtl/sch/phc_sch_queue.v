@@ -408,8 +408,6 @@ module phc_sch_queue #(
   // one-hot field muxes
   reg [PHC_NUM_BANK-1:0] phc_sch_q_older_hit_d;
   reg [PHC_NUM_BANK-1:0] phc_sch_q_older_second_hit_d;
-  reg [PHC_NUM_BANK-1:0] phc_sch_q_hit_reg;
-  reg phc_sch_q_act_row_hit;
   integer i;
   always @(*) begin
     phc_sch_q_col_bank = {PHC_BANK_W{1'b0}};
@@ -425,8 +423,6 @@ module phc_sch_queue #(
     phc_sch_q_search_slot = {PHC_WSLOT_W{1'b0}};
     phc_sch_q_older_hit_d = {PHC_NUM_BANK{1'b0}};
     phc_sch_q_older_second_hit_d = {PHC_NUM_BANK{1'b0}};
-    phc_sch_q_hit_reg = {PHC_NUM_BANK{1'b0}};
-    phc_sch_q_act_row_hit = 1'b0;
     phc_sch_q_busy_d = {PHC_NUM_BANK{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
       phc_sch_q_col_bank = phc_sch_q_col_bank |
@@ -456,10 +452,6 @@ module phc_sch_queue #(
       phc_sch_q_older_second_hit_d = phc_sch_q_older_second_hit_d |
           ({PHC_NUM_BANK{phc_sch_q_valid_q[i] & phc_sch_q_flag_upd[i] & phc_sch_q_older_second[i]}} &
            phc_sch_q_bank_hot[i*PHC_NUM_BANK+:PHC_NUM_BANK]);
-      phc_sch_q_hit_reg = phc_sch_q_hit_reg |
-          ({PHC_NUM_BANK{phc_sch_q_valid_q[i] & phc_sch_q_flag_q[i]}} &
-           phc_sch_q_bank_hot[i*PHC_NUM_BANK+:PHC_NUM_BANK]);
-      phc_sch_q_act_row_hit = phc_sch_q_act_row_hit | (phc_sch_q_valid_q[i] & phc_sch_q_act_match[i]);
       phc_sch_q_busy_d = phc_sch_q_busy_d |
           ({PHC_NUM_BANK{phc_sch_q_valid_q[i] & !(phc_sch_q_col_oh[i] & phc_sch_q_col_valid)}} &
            phc_sch_q_bank_hot[i*PHC_NUM_BANK+:PHC_NUM_BANK]);
@@ -467,35 +459,45 @@ module phc_sch_queue #(
     if (phc_sch_q_ins_valid) phc_sch_q_busy_d = phc_sch_q_busy_d | (BANK_ONE << phc_sch_q_ins_bank);
   end
 
-  // Hits as the bus command leaves them, per bank rather than per entry, which keeps them off the
-  // long path of the other queue's progress: the bank of an ACT holds the entries of its row, and a
-  // closed bank none.
-  wire [PHC_NUM_BANK-1:0] phc_sch_q_upd_act_hot = phc_sch_q_upd_act ?
-      (BANK_ONE << phc_sch_q_upd_bank) : {PHC_NUM_BANK{1'b0}};
-  always @(*) begin
-    phc_sch_q_queue_hit = (phc_sch_q_hit_reg & ~phc_sch_q_upd_close & ~phc_sch_q_upd_act_hot) |
-        (phc_sch_q_upd_act_hot & {PHC_NUM_BANK{phc_sch_q_act_row_hit}});
-  end
-
-  // per-bank hit count, saturating at two
+  // per-bank hit count of the registered flags, saturating at two, and the count of the entries of
+  // the row that the ACT on the bus opens
   reg [PHC_NUM_BANK-1:0] phc_sch_q_tree_ge1[0:DEPTH-1];
   reg [PHC_NUM_BANK-1:0] phc_sch_q_tree_ge2[0:DEPTH-1];
+  reg [DEPTH-1:0] phc_sch_q_row_ge1;
+  reg [DEPTH-1:0] phc_sch_q_row_ge2;
   integer s, k;
   always @(*) begin
     for (k = 0; k < DEPTH; k = k + 1) begin
-      phc_sch_q_tree_ge1[k] = {PHC_NUM_BANK{phc_sch_q_valid_q[k] & phc_sch_q_flag_upd[k]}} &
+      phc_sch_q_tree_ge1[k] = {PHC_NUM_BANK{phc_sch_q_valid_q[k] & phc_sch_q_flag_q[k]}} &
           phc_sch_q_bank_hot[k*PHC_NUM_BANK+:PHC_NUM_BANK];
       phc_sch_q_tree_ge2[k] = {PHC_NUM_BANK{1'b0}};
+      phc_sch_q_row_ge1[k] = phc_sch_q_valid_q[k] & phc_sch_q_act_match[k];
+      phc_sch_q_row_ge2[k] = 1'b0;
     end
     for (s = 1; s < DEPTH; s = s * 2) begin
       for (k = 0; k + s < DEPTH; k = k + 2 * s) begin
         phc_sch_q_tree_ge2[k] = phc_sch_q_tree_ge2[k] | phc_sch_q_tree_ge2[k+s] |
             (phc_sch_q_tree_ge1[k] & phc_sch_q_tree_ge1[k+s]);
         phc_sch_q_tree_ge1[k] = phc_sch_q_tree_ge1[k] | phc_sch_q_tree_ge1[k+s];
+        phc_sch_q_row_ge2[k] = phc_sch_q_row_ge2[k] | phc_sch_q_row_ge2[k+s] |
+            (phc_sch_q_row_ge1[k] & phc_sch_q_row_ge1[k+s]);
+        phc_sch_q_row_ge1[k] = phc_sch_q_row_ge1[k] | phc_sch_q_row_ge1[k+s];
       end
     end
-    phc_sch_q_hit_ge1 = phc_sch_q_tree_ge1[0];
-    phc_sch_q_hit_ge2 = phc_sch_q_tree_ge2[0];
+  end
+
+  // Hits as the bus command leaves them, corrected per bank rather than per entry, which keeps them
+  // off the long path of the other queue's progress: the bank of an ACT holds the entries of its row,
+  // and a closed bank none. The other queue's progress reads the first level.
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_upd_act_hot = phc_sch_q_upd_act ?
+      (BANK_ONE << phc_sch_q_upd_bank) : {PHC_NUM_BANK{1'b0}};
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_upd_keep = ~phc_sch_q_upd_close & ~phc_sch_q_upd_act_hot;
+  always @(*) begin
+    phc_sch_q_hit_ge1 = (phc_sch_q_tree_ge1[0] & phc_sch_q_upd_keep) |
+        (phc_sch_q_upd_act_hot & {PHC_NUM_BANK{phc_sch_q_row_ge1[0]}});
+    phc_sch_q_hit_ge2 = (phc_sch_q_tree_ge2[0] & phc_sch_q_upd_keep) |
+        (phc_sch_q_upd_act_hot & {PHC_NUM_BANK{phc_sch_q_row_ge2[0]}});
+    phc_sch_q_queue_hit = phc_sch_q_hit_ge1;
   end
 
   assign phc_sch_q_col_valid = phc_sch_q_col_enable && |phc_sch_q_bank_ready;
