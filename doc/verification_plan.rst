@@ -209,6 +209,11 @@ Regression run
 faults, beside the test stage, each into its own log in ``build/ci``, because the builds of the test stage
 leave most cores idle. Coverage and the planted faults follow once all of these pass.
 
+A test run that fails is a known issue only when ``dv/known_issues.list`` names its test and seed with the
+failure message that it prints, the run reaches its closing line, and every failure it counts is an error
+line carrying that message. Any other failure of the same run, a bound-checker assertion, a crash or a
+time-out included, fails the test stage, so a listed test still catches a new fault.
+
 The stage times of ``make ci`` in the README (Measured results) come from two runs of ``.ci/run``, each in a
 fresh clone with an empty HOME on an 8-core machine. The first used all eight cores while a layout ran
 on four threads beside it. The second was pinned to two cores with ``taskset -c 0,1``, so ``nproc`` and
