@@ -41,7 +41,7 @@ other name is a unit port. In the synthesis of ``phc_top`` only block ports exis
      - Output max (ps)
      - Output min (ps)
      - Reason
-   * - ports of the block, ``rst_n``
+   * - ports of the block, and ``rst_n`` and ``phc_temp_hot`` in the synthesis of ``phc_top``
      - 900
      - 100
      - 900
@@ -55,16 +55,16 @@ other name is a unit port. In the synthesis of ``phc_top`` only block ports exis
      - the driver's outputs leave flops, so it needs 750 ps and the receiver gets 2,100 ps
    * - ``phc_btt_*`` (tracker)
      - 400
-     - −75
+     - −225
      - 2,750
-     - −75
+     - 75
      - readiness and bank state leave flops at the tracker's edge and enter the scheduler's pick, the longest
        path of the block, which gets 2,550 ps
    * - ``phc_ref_*`` (refresh engine)
      - 500
-     - −75
+     - −225
      - 2,650
-     - −75
+     - 75
      - the request, claim and force leave flops and enter the pick, where the request decides the row-hit
        flag of an entry inserted in the same cycle
    * - ``phc_phy_row_*``, ``phc_phy_col_*`` in a unit run
@@ -81,10 +81,21 @@ other name is a unit port. In the synthesis of ``phc_top`` only block ports exis
      - −75
      - partitions of the scheduler, budgeted from the scheduler's logic around them (below)
 
-The minimum delays split the 150 ps hold allowance evenly, 75 ps to each side, because both ends of a unit
+The default minimum delays split the 150 ps hold allowance evenly, 75 ps to each side, because both ends of a unit
 connection are flops at the same depth of the clock tree. With its own 50 ps of hold uncertainty, each side
 must then add about 125 ps of clock-to-output delay, logic or hold buffers. Putting the whole allowance on
 one side would need about 200 ps of hold buffers on every path of that side, and the other side none.
+
+A flop at the tracker's or the refresh engine's edge has so short an output window that it cannot also hold
+its output 275 ps past the edge at the fast corner, because a hold buffer takes about 2.3 times as long at
+the slow corner. The minimum delays of those two splits therefore give the hold allowance to the
+receivers, whose short paths from these inputs can be delayed apart from their long paths.
+
+In a unit run ``rst_n`` and ``phc_temp_hot`` come from the flops of the reset and temperature synchronizers
+and keep the default unit budget, so the release of reset is timed for recovery and removal at both
+corners. Only the synthesis of ``phc_top`` treats them, and the clock-change acknowledge, as asynchronous.
+Every input is driven by a ``BUFx2_ASAP7_75t_R``, and every output drives 10 fF, a buffer input and about
+50 µm of route between units at the platform's 0.17 fF/µm.
 
 The scheduler's bus registers drive the PHY ports ``phc_phy_row_*`` and ``phc_phy_col_*`` and are also the
 tracker's command inputs. The block has these names only as outputs, so an input port of that name is always

@@ -83,13 +83,20 @@ if {[current_design] ne "phc_top"} {
 
   # The tracker's outputs leave flops at its edge and reach the scheduler's pick, which is the longest
   # path of the block, so the tracker keeps only 350 ps of the cycle.
-  phc_budget in phc_btt_* 400 $unit_min
-  phc_budget out phc_btt_* 2750 $unit_min
+  # An output flop with so short a window cannot also hold its output 275 ps past the edge at the fast
+  # corner, because a hold buffer takes about 2.3 times as long at the slow corner and would break its
+  # setup. The hold allowance of this split and the next is therefore taken by the receivers, whose short
+  # paths from these inputs can be delayed apart from their long ones. The minimum delays still add up
+  # to -150 ps.
+  set edge_min_out 75
+  set edge_min_in [expr {-150 - $edge_min_out}]
+  phc_budget in phc_btt_* 400 $edge_min_in
+  phc_budget out phc_btt_* 2750 $edge_min_out
 
   # The refresh engine's request, claim and force also leave flops and enter the pick, where the request
   # type decides the row-hit flag of an entry inserted in the same cycle. Its outputs keep 450 ps.
-  phc_budget in phc_ref_* 500 $unit_min
-  phc_budget out phc_ref_* 2650 $unit_min
+  phc_budget in phc_ref_* 500 $edge_min_in
+  phc_budget out phc_ref_* 2650 $edge_min_out
 }
 
 # The queues are laid out as blocks inside the scheduler, whose run times every path through them from their
