@@ -91,8 +91,9 @@ for it.
 Clock-change handshake
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The handshake is four-phase, so a stale acknowledge from a handshake cut off by reset is never taken as the
-answer to a new request.
+The handshake is four-phase. An acknowledge that the clock generator raises for a request cut off by a reset
+can be taken as the answer to the next request. It is the grant only if ``phc_clk_ack_point`` equals the
+requested point, at which ``clk`` then runs, and a mismatch otherwise.
 
 1. The block drives the requested point on ``phc_clk_point`` and raises ``phc_clk_req``, but only while the
    synchronized ``phc_clk_ack`` is low. ``phc_clk_point`` is stable while ``phc_clk_req`` is high.
