@@ -911,8 +911,9 @@ buses two cycles after the decision. The unit spaces its own commands exactly: M
 after PDE by tPD, MR0 after SRX by tXS, and the end of initialization or of a switch follows MR7 by tMRD.
 PDE, SRE, SRX and PREA are decided on the trackers' readiness, which counts the bus up to the cycle
 before and looks one cycle ahead, so each of them can follow the first cycle its timing rules allow by one
-cycle, and SRE follows its PREA by at least three cycles. A power command is never decided in the cycle
-its predecessor is on the bus.
+cycle, and SRE follows its PREA by at least three cycles when a bank was open. A command that follows its
+predecessor by one or two cycles is decided before that predecessor is on the bus or in the same cycle, as
+PDX is with tPD of 1 or 2.
 
 
 Register map

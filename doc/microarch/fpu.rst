@@ -108,11 +108,12 @@ exact: MRS after MRS by tMRD, MR0 after SRX by tXS, PDX after PDE by tPD. The re
 clock-change request after SRE take effect a cycle after their decision, one cycle ahead of a command, and
 so wait for one more count.
 
-The request latency of the unit follows from this. A command is never decided in the cycle its
-predecessor is on the bus. PREA, PDE, SRE and SRX are decided on readiness for the next cycle but reach
-the bus a cycle later, so each can issue one cycle after the first cycle its timing allows, and SRE
-follows the drain's PREA by at least three cycles when a bank was open, because the tracker shows every
-bank closed only once it counts the PREA.
+The request latency of the unit follows from this. A command spaced by one or two cycles from its
+predecessor is decided before that predecessor is on the bus or in the same cycle (PDX after PDE with tPD of
+1 or 2, MRS after MRS with tMRD of 1 or 2). PREA, PDE, SRE and SRX are decided on readiness for the next
+cycle but reach the bus a cycle later, so each can issue one cycle after the first cycle its timing allows,
+and SRE follows the drain's PREA by at least three cycles when a bank was open, because the tracker shows
+every bank closed only once it counts the PREA.
 
 Handshake
 ---------
