@@ -896,11 +896,13 @@ A command they picked in the cycle of the decision still reaches the bus, and PD
 the trackers count it. If the block stops being idle or a claim is raised before PDE is decided, it
 returns to normal operation without a PDE. Banks may remain open through power-down.
 
-Power-down ends in the first cycle in which a claim is held or the registered idle condition fails, for
-example through a valid at the port, a unit in the front end or a queue, a refresh debt reaching one, or a
-switch request. The power unit decides PDX in that cycle, or in the first cycle in which tPD has passed
-since PDE if that is later, and PDX is on both pseudo-channels two cycles after the decision (`Issue of
-power commands`_). The next command follows tXP later. The AXI port stays open during power-down.
+Power-down ends when a claim is held or the registered idle condition fails, for example through a valid
+at the port, a unit in the front end or a queue, a refresh debt reaching one, or a switch request. The
+power unit decides PDX in the first cycle, tPD or more cycles after its decision of PDE, in which one of
+these holds, and PDX is on both pseudo-channels two cycles after the decision (`Issue of power
+commands`_). If the condition has cleared by then, the device stays in power-down. Only a DECERR burst,
+which needs no DRAM access, passes through the block that quickly. The next command follows tXP later.
+The AXI port stays open during power-down.
 
 Issue of power commands
 ~~~~~~~~~~~~~~~~~~~~~~~
