@@ -675,7 +675,10 @@ Scheduling
 Each pseudo-channel keeps its units in a read queue of 64 and a write queue of 32 and serves them in
 batches, either reads or writes. In a batch, the column command goes to the oldest unit of the batch
 whose row is open and whose timing allows it, and units in a bank group other than that of the last column
-command go first. The row command goes to the oldest unit that needs one. The batch turns to writes at the
+command go first. The row command goes to the oldest unit of the batch, among those that do not wait for a
+queued write, whose ACT or PRE the bank state and timing allow. A PRE is issued only to a bank to which no
+row hit of either queue is queued, apart from the PRE of a promoted unit (see `Age cap`_). A unit of the
+other queue can take an ACT when no unit of the batch needs a row command. The batch turns to writes at the
 high watermark (SCH_WM.HIGH) and back to reads at the low watermark (SCH_WM.LOW), in both cases after at
 least MIN_BATCH column commands. It turns at once when its queue is empty, when none of its units can
 progress by time alone, or when the oldest read waits for a queued write to the same unit. A promoted unit
