@@ -787,7 +787,10 @@ Refresh
 -------
 
 Each pseudo-channel refreshes on its own. REF_CTRL.MODE selects off, all-bank (REFab) or per-bank (REFpb).
-Mode off exists for bandwidth comparison and gives the device no refresh.
+Mode off exists for bandwidth comparison and gives the device no refresh. In mode off the engine does not
+tick, and from the restart that follows the configuration load the debt stays at zero. Continuous mode
+still follows the debt, so it is on and counted when CONT_EN is set and ON is at or below zero, but it
+claims nothing.
 
 Interval
 ~~~~~~~~
@@ -839,9 +842,16 @@ then follows one cycle after the first cycle its timing allows.
 Continuous mode
 ~~~~~~~~~~~~~~~
 
-When REF_CTRL.CONT_EN is set, continuous mode turns on when the debt reaches REF_CONT.ON and off when it
-falls to REF_CONT.OFF. Both changes take effect in the first cycle of the new debt, so the REF that brings
-the debt to OFF is the last one claimed in continuous mode. While the mode is on, every refresh is claimed.
+When REF_CTRL.CONT_EN is set, continuous mode is on from the first cycle in which the debt is at or above
+REF_CONT.ON until the first cycle in which it is at or below REF_CONT.OFF, and both conditions are checked
+in every cycle. Both changes take effect in the first cycle of the new debt, so the REF that brings the
+debt to OFF is the last one claimed in continuous mode. While the mode is on, every refresh is claimed.
+
+The restart at device reset release and at SRX turns the mode off. With ON at or below zero the mode is
+therefore on again from the second cycle after the release or the SRX. A configuration load applies the
+new thresholds from the cycle after the grant, so the mode can turn on or off in the second cycle after
+the grant, also while the debt is frozen in self-refresh or before the device reset release. CNT.CONT
+counts every entry into the mode, these included.
 
 Per-bank order
 ~~~~~~~~~~~~~~
