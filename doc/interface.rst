@@ -64,6 +64,11 @@ No port accepts a transfer while the logic behind it is in reset or before initi
 * The PHY command valids and ``phc_phy_wdata_valid`` are low during reset, and read beats on
   ``phc_phy_rdata_valid`` are ignored.
 
+A read beat that the PHY returns after the release of the internal reset for a read issued before the reset
+is dropped as a beat with no read outstanding and sets ERR.ORPHAN_PC0 or ERR.ORPHAN_PC1. If a read issued
+after the release is already outstanding, the beat is taken as that read's data instead. The PHY must
+therefore be reset with the block.
+
 A reset asserts the device reset ``phc_dev_reset_n``, so the DRAM contents are undefined after every reset,
 including one that arrives during a frequency switch or during self-refresh exit.
 
