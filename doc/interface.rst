@@ -1150,7 +1150,7 @@ and a write DECERR, for example) set the bit once.
      - Device reset released
    * - 3
      - MRS
-     - Mode-register writes
+     - Mode-register writes of initialization, or after SRX of a switch
    * - 4
      - RUN
      - Normal operation
@@ -1168,7 +1168,7 @@ and a write DECERR, for example) set the bit once.
      - Switch, clock-change handshake
    * - 9
      - SRX
-     - Switch, leaving self-refresh
+     - Switch, leaving self-refresh, until SRX is decided
    * - 10
      - PD_ENTER
      - Power-down decided, PDE pending
