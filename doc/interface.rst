@@ -690,7 +690,8 @@ progress by time alone, or when the oldest read waits for a queued write to the 
 can hold back the watermark turns (see `Age cap`_).
 
 A read column command also needs room in the issued-read FIFO of the pseudo-channel, which has 32 entries.
-A read holds its entry from its column command until its second beat is captured, RL + 3 cycles later.
+A read holds its entry from its column command at T until its second beat is captured, and another read
+column command can take the entry from T + RL + 4.
 RREADY has no effect on the FIFO, because every queued read already owns its reorder-buffer slot. Read
 column commands are at least two cycles apart, the least that tCCD_S and tCCD_L allow, so the FIFO can be
 full only when RL is 60 or more, and then for at most RL − 59 consecutive cycles. A read that waits for room
