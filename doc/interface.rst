@@ -688,6 +688,11 @@ high watermark (SCH_WM.HIGH) and back to reads at the low watermark (SCH_WM.LOW)
 least MIN_BATCH column commands. It turns at once when its queue is empty, when none of its units can
 progress by time alone, or when the oldest read waits for a queued write to the same unit. A promoted unit
 can hold back the watermark turns (see `Age cap`_).
+A batch that turns at once can still issue a column command in the cycle of the turn. When the oldest read
+waits for a write that is a row miss while read row hits to the write's bank are queued, no unit is
+promoted and no write can progress by time alone, the batches therefore alternate every cycle. The hits
+issue in the read cycles, each at most one cycle later than in a read batch, until none is left and the
+write can take its row command.
 
 A read column command also needs room in the issued-read FIFO of the pseudo-channel, which has 32 entries.
 A read holds its entry from its column command at T until its second beat is captured, and another read
