@@ -512,8 +512,8 @@ The table gives the outcome wherever requests can meet on one address or one res
        keep flowing, and bursts cut by the freeze continue at the new point. Data and order are as without
        a switch.
    * - Idle power-down and new requests
-     - Handshakes are accepted during power-down. The request ends power-down and waits for the exit, and
-       nothing is lost or reordered.
+     - Handshakes are accepted during power-down. A request that reaches a queue ends power-down and waits
+       for the exit, and nothing is lost or reordered (Idle power-down).
 
 
 PHY command interface

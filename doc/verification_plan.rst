@@ -250,7 +250,8 @@ Clocking, reset and initialization
    * - Initialization handshake to point 0 from any point, device reset hold, MR0 to MR7
      - ``reset_at_point1``, ``reset_at_point2``, ``mrs_values``
      - ``cg_phy_row`` (MRS)
-   * - Stale acknowledge of a cut handshake never taken as a grant, and no request while it is high
+   * - Acknowledge of a cut handshake taken as the grant only at the requested point, and no request while
+       it is high
      - ``reset_in_handshake``, ``reset_stale_ack_point0``, ``reset_stale_ack_point2``
      - ``cg_fpu_reset.cp_state.init_clock``, ``sr_clock``
    * - Reset in every sequencer state, then a write and a read checked
