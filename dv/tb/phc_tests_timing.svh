@@ -886,6 +886,247 @@
     end
   endtask
 
+  // Two units to closed banks, the second queued a few cycles after the first, both while the
+  // device is in power-down. Once PDX releases them, the second ACT must follow the first by
+  // exactly tRRD, whichever queues the units are in.
+  task automatic timing_two_act_case(string label, int pc, bit first_write, bit second_write,
+                                     int bank_a, int bank_b, int row, phc_dev_pkg::phc_timing_t t);
+    bit same_group = (bank_a / 4 == bank_b / 4);
+    int pdx;
+    int act[2];
+    timing_gate();
+    void'(timing_unit(first_write, pc, bank_a / 4, bank_a % 4, row, 1));
+    repeat (4) @(posedge clk);
+    void'(timing_unit(second_write, pc, bank_b / 4, bank_b % 4, row + 1, 2));
+    timing_case_end();
+    pdx = timing_after_exit(label, pc, t.xp);
+    act[0] = timing_row_index(pc, PHC_ROW_ACT, pdx);
+    act[1] = (act[0] < 0) ? -1 : timing_row_index(pc, PHC_ROW_ACT, act[0] + 1);
+    timing_pair({label, same_group ? " tRRD_L" : " tRRD_S"}, pc, act[0], act[1],
+                same_group ? t.rrd_l : t.rrd_s, 1'b1);
+    if (act[0] >= 0 && act[1] >= 0)
+      check(timing_entry(pc, act[0]).bank == bank_a && timing_entry(pc, act[1]).bank == bank_b,
+            $sformatf("%s: pc%0d ACTs to banks %0d and %0d, expected %0d then %0d", label, pc,
+                      timing_entry(pc, act[0]).bank, timing_entry(pc, act[1]).bank, bank_a,
+                      bank_b));
+  endtask
+
+  // ACTs of a read and a write at tRRD_S and tRRD_L of 1 and 2, with the read batch and with the
+  // write batch current
+  task automatic test_timing_activate_read_write();
+    int row = $urandom_range(1000, 20000);
+    for (int v = 0; v < 2; v++) begin
+      phc_dev_pkg::phc_timing_t t = timing_table();
+      t.rrd_s = 1 + v;
+      t.rrd_l = 1 + v;
+      t.xp = TIMING_GATE_XP;
+      t.pd = 1;
+      for (int order = 0; order < 2; order++) begin
+        bit write_first = order[0];
+        for (int group = 0; group < 2; group++) begin
+          int pc = (v + group + seed) % 2;
+          int bank_a = (group == 1) ? 4 + 2 * order : 1 + order;
+          int bank_b = (group == 1) ? bank_a + 1 : bank_a + 8;
+          string label = write_first ? "write then read" : "read then write";
+          label = $sformatf("%s tRRD %0d", label, t.rrd_s);
+
+          // A high watermark of one and a low one of zero give the write its batch first.
+          if (group == 0) begin
+            if (write_first) timing_load(t, .high(1), .low(0), .min_batch(0));
+            else timing_load(t);
+          end
+          timing_two_act_case(label, pc, write_first, !write_first, bank_a, bank_b,
+                              row + 4 * v + 2 * order + group, t);
+        end
+      end
+    end
+  endtask
+
+  // ACTs of two reads and of two writes at tRRD 1
+  task automatic test_timing_activate_same_queue();
+    int row = $urandom_range(1000, 20000);
+    phc_dev_pkg::phc_timing_t t = timing_table();
+    t.rrd_s = 1;
+    t.rrd_l = 1;
+    t.xp = TIMING_GATE_XP;
+    t.pd = 1;
+    for (int kind = 0; kind < 2; kind++) begin
+      bit write = kind[0];
+      if (write) timing_load(t, .high(1), .low(0), .min_batch(0));
+      else timing_load(t);
+      for (int group = 0; group < 2; group++) begin
+        int pc = (kind + group + seed) % 2;
+        int bank_a = 2 + 4 * group;
+        int bank_b = group == 1 ? bank_a + 1 : bank_a + 8;
+        string label = write ? "two writes tRRD 1" : "two reads tRRD 1";
+        timing_two_act_case(label, pc, write, write, bank_a, bank_b, row + 2 * kind + group, t);
+      end
+    end
+  endtask
+
+  // cycles from the AR handshake of a single read to its ACT, with power-down off and every bank
+  // closed
+  task automatic timing_read_delay(int pc, int bank, int row, output int delay);
+    phc_axi_burst read;
+    int act;
+    timing_log_start();
+    read = timing_unit(1'b0, pc, bank / 4, bank % 4, row, 3);
+    wait_idle();
+    repeat (20) @(posedge clk);
+    timing_log_stop();
+    act = timing_row_index(pc, PHC_ROW_ACT, 0);
+    delay = (act < 0) ? -1 : int'(longint'(timing_entry(pc, act).cycle) - read.hs_time);
+    $display("pc%0d ACT %0d cycles after the AR handshake with power-down off", pc, delay);
+    check(act >= 0, $sformatf("read delay: no ACT on pc%0d", pc));
+  endtask
+
+  // A single read arrives long after PDE, and its ACT must come exactly tXP after PDX. This holds
+  // only if the read can be picked in the cycle of PDX, which the delay measured with power-down
+  // off shows.
+  task automatic timing_exit_late_read(string label, int pc, int bank, int row, int delay,
+                                       phc_dev_pkg::phc_timing_t t);
+    phc_axi_burst read;
+    int pdx;
+    int next;
+    timing_wait_pd();
+    repeat (40) @(posedge clk);
+    timing_log_start();
+    read = timing_unit(1'b0, pc, bank / 4, bank % 4, row, 3);
+    timing_case_end();
+    pdx = timing_after_exit(label, pc, t.xp);
+    next = timing_row_index(pc, PHC_ROW_ACT, pdx);
+    check(pdx >= 0 && next == pdx + 1 && timing_entry(pc, next).bank == bank, $sformatf(
+          "%s: pc%0d the first command after PDX is not the ACT to bank %0d", label, pc, bank));
+    if (pdx >= 0) begin
+      $display("%s: pc%0d AR handshake at %0d, PDX at %0d", label, pc, read.hs_time,
+               timing_entry(pc, pdx).cycle);
+      check(read.hs_time + longint'(delay) <= longint'(timing_entry(pc, pdx).cycle) + 1, $sformatf(
+            "%s: pc%0d PDX at %0d before the read can be picked (AR at %0d, ACT %0d later unloaded)",
+            label, pc, timing_entry(pc, pdx).cycle, read.hs_time, delay));
+    end
+  endtask
+
+  // tXP of 1: a read sent long after PDE with tPD at its reset value, then a read and a write sent
+  // right after PDE with tPD 16, so that PDX waits for tPD with the unit queued
+  task automatic test_timing_exit_txp_one();
+    int row = $urandom_range(1000, 20000);
+    phc_dev_pkg::phc_timing_t t = timing_table();
+    int delay[2];
+    t.xp = 1;
+    timing_load(t, .pd_enable(1'b0));
+    for (int pc = 0; pc < 2; pc++) begin
+      repeat (20) @(posedge clk);
+      timing_read_delay(pc, 5 + 6 * pc, row + 4 + pc, delay[pc]);
+    end
+    timing_load(t);
+    for (int i = 0; i < 2; i++) begin
+      int pc = (i + seed) % 2;
+      timing_exit_late_read("late read tXP 1", pc, 5 + 6 * i, row + i, delay[pc], t);
+    end
+    t.pd = 16;
+    timing_load(t, .pd_idle(1));
+    timing_exit_case("read after PDE tXP 1", seed % 2, row + 2, t, 1'b0);
+    timing_exit_case("write after PDE tXP 1", (seed + 1) % 2, row + 3, t, 1'b1);
+  endtask
+
+  // Eight units to bank 0 of every bank group start a batch, and one unit of the other kind is
+  // sent once the first column command of the batch is out. The batch ends when its queue
+  // empties, and the first column command of the other kind must follow its last one exactly by
+  // tRTW (WR after RD) or WL + 2 + tWTR (RD after WR).
+  task automatic timing_batch_end_case(string label, bit write_batch, int pc, int row,
+                                       phc_dev_pkg::phc_timing_t t);
+    bit [15:0] batch = write_batch ? TIMING_WRITES : TIMING_READS;
+    bit [15:0] other = write_batch ? TIMING_READS : TIMING_WRITES;
+    int waited = 0;
+    int turn;
+    int last = -1;
+    int count = 0;
+    int spacing;
+    timing_gate();
+    for (int i = 0; i < 8; i++) void'(timing_unit(write_batch, pc, i % 4, 0, row, i / 4));
+    while (timing_find(pc, 1'b0, batch, -1, 0) < 0 && waited < TIMING_WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    void'(timing_unit(!write_batch, pc, 1, 2, row + 1, 5));
+    timing_case_end();
+    turn = timing_find(pc, 1'b0, other, -1, 0);
+    for (int i = 0; i < (turn < 0 ? timing_size(pc) : turn); i++)
+      if (!timing_entry(pc, i).row && batch[timing_entry(pc, i).kind]) begin
+        last = i;
+        count++;
+      end
+    check(count == 8, $sformatf("%s: pc%0d %0d column commands of the batch before the turn, not 8",
+                                label, pc, count));
+    if (write_batch && last >= 0)
+      spacing = t.wl + 2 + ((timing_entry(pc, last).bank / 4 == 1) ? t.wtr_l : t.wtr_s);
+    else spacing = t.rtw;
+    timing_pair(label, pc, last, turn, spacing, 1'b1);
+  endtask
+
+  // WR after the last RD of a read batch at tRTW 1, and RD after the last WR of a write batch at
+  // its smallest legal spacing (WL 2, tWTR_S and tWTR_L 1), each at tCCD 2 and 4
+  task automatic test_timing_batch_end_turn();
+    int row = $urandom_range(1000, 20000);
+    for (int v = 0; v < 2; v++) begin
+      phc_dev_pkg::phc_timing_t t = timing_table();
+      t.wl = 2;
+      t.rtw = 1;
+      t.wtr_s = 1;
+      t.wtr_l = 1;
+      t.ccd_s = 2 + 2 * v;
+      t.ccd_l = 2 + 2 * v;
+      t.xp = TIMING_GATE_XP;
+      t.pd = 1;
+      timing_load(t, .min_batch(0));
+      timing_batch_end_case($sformatf("WR after the read batch tRTW 1 tCCD %0d", t.ccd_s), 1'b0,
+                            (v + seed) % 2, row + 4 * v, t);
+      timing_load(t, .high(1), .low(0), .min_batch(0));
+      timing_batch_end_case($sformatf("RD after the write batch WL+2+tWTR 5 tCCD %0d", t.ccd_s),
+                            1'b1, (v + seed + 1) % 2, row + 4 * v + 2, t);
+    end
+  endtask
+
+  // The power unit spaces its own commands exactly: MR0 tXS after SRX and every MRS tMRD after the
+  // one before, here at 1 and 2 in the tables of three points, each taken at its switch.
+  task automatic test_timing_switch_exit_one();
+    phc_dev_pkg::phc_timing_t t[3];
+    int order[4] = '{0, 1, 2, 0};
+    int xs[3] = '{1, 2, 1};
+    int mrd[3] = '{1, 1, 2};
+    for (int p = 0; p < 3; p++) begin
+      t[p] = phc_dev_pkg::reset_table(p);
+      t[p].xs = xs[p];
+      t[p].mrd = mrd[p];
+      if (p != int'(point)) program_table(p, t[p]);
+    end
+    timing_load(t[int'(point)], .pd_enable(1'b0));
+    foreach (order[i]) begin
+      int target = order[i];
+      string label = $sformatf("switch to point %0d tXS %0d tMRD %0d", target, t[target].xs,
+                               t[target].mrd);
+      timing_log_start();
+      switch_point(target);
+      timing_log_stop();
+      for (int pc = 0; pc < 2; pc++) begin
+        int srx = timing_row_index(pc, PHC_ROW_SRX, 0);
+        int mrs = (srx < 0) ? -1 : timing_row_index(pc, PHC_ROW_MRS, srx);
+        int count = 0;
+        timing_pair({label, " tXS"}, pc, srx, mrs, t[target].xs, 1'b1);
+        while (mrs >= 0) begin
+          int next = timing_row_index(pc, PHC_ROW_MRS, mrs + 1);
+          count++;
+          if (next >= 0) timing_pair({label, " tMRD"}, pc, mrs, next, t[target].mrd, 1'b1);
+          else if (mrs + 1 < timing_size(pc))
+            timing_pair({label, " MR7 to the next command"}, pc, mrs, mrs + 1, t[target].mrd, 1'b0);
+          mrs = next;
+        end
+        check(count == PHC_MR_NUM, $sformatf("%s: pc%0d %0d MRS after SRX, expected %0d", label, pc,
+                                             count, PHC_MR_NUM));
+      end
+    end
+  endtask
+
   task automatic timing_tests(string name, output bit found);
     found = 1'b1;
     backpressure(0, 100);
@@ -903,6 +1144,11 @@
       "timing_channel_wide_split": fork test_timing_channel_wide_split(); join
       "timing_claim_activate": fork test_timing_claim_activate(); join
       "timing_single_issue": fork test_timing_single_issue(); join
+      "timing_activate_read_write": fork test_timing_activate_read_write(); join
+      "timing_activate_same_queue": fork test_timing_activate_same_queue(); join
+      "timing_exit_txp_one": fork test_timing_exit_txp_one(); join
+      "timing_batch_end_turn": fork test_timing_batch_end_turn(); join
+      "timing_switch_exit_one": fork test_timing_switch_exit_one(); join
       default: found = 1'b0;
     endcase
     if (found)
