@@ -1030,6 +1030,71 @@
     regs_expect(PHC_R_ERR, 32'h0, "ERR after the reset");
   endtask
 
+  // An access whose setup phase lies in the cycle in which rst_n rises. Its access phase lasts with
+  // PREADY low until the internal reset is released, at the second clock edge after the rise, and
+  // the access completes in the first cycle after the release.
+  task automatic regs_release_access(bit rise_first, bit write, bit [11:0] addr, bit [31:0] data,
+                                     bit [31:0] expected, string tag);
+    bit ready;
+    bit error;
+    bit [31:0] value;
+    int waited = 0;
+    @(negedge clk);
+    regs_phase(1'b0, 1'b0, 1'b0, 12'h0, 32'h0);
+    regs_reset_assert();
+    init_hold_arm();
+    repeat ($urandom_range(12, 3)) @(posedge clk);
+
+    // rst_n rises before or after the setup phase is driven, in the same cycle
+    if (rise_first) begin
+      @(posedge clk);
+      #($urandom_range(1400, 100));
+      rst_n = 1'b1;
+      @(negedge clk);
+      regs_phase(1'b1, 1'b0, write, addr, data);
+    end else begin
+      @(negedge clk);
+      regs_phase(1'b1, 1'b0, write, addr, data);
+      #($urandom_range(1400, 100));
+      rst_n = 1'b1;
+    end
+    @(negedge clk);
+    regs_phase(1'b1, 1'b1, write, addr, data);
+    regs_sample(ready, error, value);
+    check(!ready, $sformatf("%s: PREADY high in the first access cycle, inside the internal reset",
+                            tag));
+    do begin
+      @(negedge clk);
+      waited++;
+      regs_sample(ready, error, value);
+    end while (!ready && waited < 20);
+    $display("[%0d] %s: access phase of %0d cycles, pslverr %0d data %h", cycle_count, tag,
+             waited + 1, error, value);
+    check(ready && waited == 1 && !error && value == expected, $sformatf(
+          "%s: done %0d cycles after the first access cycle, expected 1, ready %0d pslverr %0d data %h, expected %h",
+          tag, waited, ready, error, value, expected));
+    @(negedge clk);
+    regs_phase(1'b0, 1'b0, 1'b0, 12'h0, 32'h0);
+    init_hold_write();
+    wait_init();
+  endtask
+
+  // reads of ID and a table write across the release, at point 0 and from point 1
+  task automatic regs_test_access_across_release();
+    bit [7:0] mode_value = 8'($urandom_range(255, 1));
+    regs_release_access(1'b1, 1'b0, PHC_R_ID, 32'h0, PHC_ID_VALUE,
+                        "read, rst_n before the setup drive");
+    regs_expect(PHC_R_ID, PHC_ID_VALUE, "ID after the first reset");
+    regs_release_access(1'b0, 1'b0, PHC_R_ID, 32'h0, PHC_ID_VALUE,
+                        "read, rst_n after the setup drive");
+    switch_point(1);
+    regs_release_access(seed % 2 == 1, 1'b1, regs_tbl_addr(2, 35), 32'(mode_value), 32'h0,
+                        "write of TBL2.MR7 from point 1");
+    regs_expect(regs_tbl_addr(2, 35), 32'(mode_value), "TBL2.MR7 written across the release");
+    regs_expect(PHC_R_STATUS, REGS_STATUS_RUN, "STATUS after initialization");
+    regs_expect(PHC_R_ERR, 32'h0, "ERR after the resets");
+  endtask
+
   // header against the hardware and the specification
   task automatic regs_test_header();
     regs_field_t fields[$];
@@ -1434,6 +1499,7 @@
       "regs_counters": fork regs_test_counters(); join
       "regs_pslverr": fork regs_test_pslverr(); join
       "regs_first_cycle": fork regs_test_first_cycle(); join
+      "regs_access_across_release": fork regs_test_access_across_release(); join
       "regs_header": fork regs_test_header(); join
       "regs_pullin_gap": fork regs_test_pullin_gap(); join
 `ifndef PHC_GATE
