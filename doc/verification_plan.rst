@@ -254,6 +254,10 @@ Clocking, reset and initialization
    * - APB answers from the first cycle after the internal reset, PREADY low in reset
      - ``regs_first_cycle``
      -
+   * - An APB access whose setup phase lies in the cycle in which ``rst_n`` rises waits with PREADY low
+       and completes in the first cycle after the release
+     - ``regs_access_across_release``
+     -
 
 Initialization hold
 ~~~~~~~~~~~~~~~~~~~
@@ -351,8 +355,11 @@ PHY commands and timing
        first is on the bus); refresh and power commands never early and within their stated latencies
      - ``timing_read_pairs``, ``timing_write_pairs``, ``timing_activate_column``, ``timing_activate_pairs``,
        ``timing_precharge_pairs``, ``timing_row_cycle``, ``timing_turnaround_pairs``, ``timing_faw_fifth``,
-       ``timing_refresh_pairs``, ``timing_power_pairs`` (a bus monitor against the device model's earliest
-       legal cycle), tracker unit testbench
+       ``timing_refresh_pairs``, ``timing_power_pairs``, ``timing_activate_read_write`` and
+       ``timing_activate_same_queue`` (ACTs of both queues after PDX), ``timing_exit_txp_one``,
+       ``timing_batch_end_turn`` (the first column command after a batch ends),
+       ``timing_switch_exit_one`` (MR0 after SRX and MRS after MRS at 1), each with a bus monitor against
+       the device model's earliest legal cycle, and the tracker unit testbench
      - ``cg_spacing_exact``
    * - Masks for the command on the bus: bank state whatever the table, tFAW after four ACTs at tRRD_S 1,
        one issue per request of the refresh engine and the power unit, channel-wide commands on both buses
