@@ -354,6 +354,10 @@ PHY commands and timing
        ``timing_refresh_pairs``, ``timing_power_pairs`` (a bus monitor against the device model's earliest
        legal cycle), tracker unit testbench
      - ``cg_spacing_exact``
+   * - The ACT after a claimed REFab or REFpb exactly tRFCab or tRFCpb of 1 after it, with a unit of its
+       bank queued and the row bus free in that cycle
+     - ``claim_refab_act_trfc1``, ``claim_refpb_act_trfc1``
+     - ``cg_spacing_exact`` (tRFCab, tRFCpb)
    * - Masks for the command on the bus: bank state whatever the table, tFAW after four ACTs at tRRD_S 1,
        one issue per request of the refresh engine and the power unit, channel-wide commands on both buses
        together with different write recovery on the two pseudo-channels
@@ -474,6 +478,12 @@ Refresh
        PREA in the first cycle its timing allows
      - every test (claim checker), ``claim_refwait_hits``, ``claim_close_earliest``
      - ``cg_ref_force``
+   * - Claimed REFpb within the longest claim and the debt within P while scheduler ACTs to other banks
+       come closer together than tRRD_S, with tRRD_S above tRRD_L and above max(tRC, tRAS + tRP)
+     - ``claim_refpb_rrd_s7_l2``, ``claim_refpb_rrd_s4_l1``, ``claim_refpb_rrd_s4_l2``,
+       ``claim_refpb_rrd_s5_l2``, ``claim_refpb_rrd_s6_l3``, ``claim_refpb_rrd_s7_l1``,
+       ``claim_refpb_one_bank_misses``
+     - ``cg_ref_command`` (claimed)
    * - Continuous mode with hysteresis
      - ``refresh_counters_match``
      - ``cg_ref_cont``
@@ -596,6 +606,15 @@ power unit. The directed tests take these counts as their stimulus checks:
 
 The gate-level build leaves the checker out, as it does the bound checkers.
 
+The tests ``claim_refpb_rrd_*``, ``claim_refpb_one_bank_misses``, ``claim_refab_act_trfc1`` and
+``claim_refpb_act_trfc1`` also measure every claim from its first cycle in the claim mask to the REF that
+ends it, and fail a claim that runs longer than the longest claim of the debt-bound constraints,
+max(REFWAIT + max(tRAS, tRTP, WL + 2 + tWR), E) + max(tRP, 2) + 1 plus tRFCab in all-bank mode or
+max(tRREFD, tRRD_S) in per-bank mode. The first two groups run at point 2 with tREFIpb 40, which the
+per-bank debt bound allows with tRRD_S 7 (37 or more) and which keeps a round of 16 REFpb within the
+device's retention limit at 10 ns a cycle (Device model). tREFIpb 60 would not. Their tXS is shortened to
+keep the refresh start constraint.
+
 Frequency switch and power states
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -647,6 +666,10 @@ Scheduler and read return path
    * - Promoted PRE waits for the other queue's older hits, also in the cycle after the head ahead of it
        issues
      - ``promoted_read_older_write_hit``, ``promoted_write_older_read_hit``
+     -
+   * - Read and write waits past the age cap within the wait bound under all-bank refresh in continuous
+       mode at tREFIab 32 and tRFCab 1
+     - ``claim_wait_bound_continuous``, the scheduler checker in every test
      -
    * - Insert in the cycle of an RDA, ACT or PRE to its bank
      - ``insert_race``
