@@ -911,7 +911,7 @@ after PDE by tPD, MR0 after SRX by tXS, and the end of initialization or of a sw
 PDE, SRE, SRX and PREA are decided on the trackers' readiness, which counts the bus up to the cycle
 before and looks one cycle ahead, so each of them can follow the first cycle its timing rules allow by one
 cycle, and SRE follows its PREA by at least three cycles. A power command is never decided in the cycle
-its predecessor is on the bus.
+its predecessor is on the bus, except a PDE after a PDX with tXP of 1.
 
 
 Register map

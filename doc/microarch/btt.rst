@@ -5,7 +5,9 @@ Each pseudo-channel has one tracker (``phc_btt``). It keeps the state of every b
 timing rule, and gives the scheduler, the refresh engine and the frequency and power unit a registered
 readiness bit for each command type and bank. Its inputs are the scheduler's PHY bus registers
 (``phc_phy_row_*`` and ``phc_phy_col_*``), so it counts the commands that are on the bus, whichever unit
-decided them.
+decided them. The frequency and power unit's registered go (``phc_fpu_row_valid`` and
+``phc_fpu_row_type``) is an input as well, because it announces that unit's MRS, PDX and SRX a cycle before
+they reach the bus.
 
 Structure
 ---------
@@ -25,10 +27,16 @@ Timing
 ------
 
 Every output comes from a flop. In cycle T the readiness counts every command on the bus up to T − 1 and
-tells whether a command may be on the bus in T + 1, assuming that the bus holds nothing in T. The command
-on the bus in T is the scheduler's own, and the scheduler masks what it forbids at T + 1 (Scheduler). For a
-rule "A to B, t" with A on the bus in cycle S, B is therefore ready from cycle S + t − 1, and from S + 1 for
-t of 1 or 2.
+tells whether a command may be on the bus in T + 1, assuming that the bus holds nothing in T. A scheduler
+command on the bus in T is masked by the scheduler for T + 1 (Scheduler). For a rule "A to B, t" with A on
+the bus in cycle S, B is therefore ready from cycle S + t − 1, and from S + 1 for t of 1 or 2.
+
+An MRS, PDX or SRX on the bus in T is counted already by the readiness of T. The power unit's go of T − 1
+puts it on both buses in T, because the schedulers load the go without masks and pick nothing in that
+cycle, so the readiness registered in T − 1 takes the power state that the command leads to and the flag
+of tMRD, tXP or tXS of 1. With a parameter of 1 every command that the other rules allow is then ready in
+the cycle of the MRS, PDX or SRX and can be on the bus in the next one, and with a longer parameter none is.
+The counter loads from the bus as for any other command.
 
 Every counter is a ``phc_btt_timer``. The bus command of cycle S loads the value t, and the count falls by
 one per cycle down to 1. The next readiness is computed from the count and registered. A count of 3 or less
@@ -55,7 +63,8 @@ to another bank of the group already held it off by tRRD_L.
 The inputs arrive late, because the bus registers sit in the scheduler. The longest path from them runs
 from the row command type through the per-bank decode, the bank's next state and the AND of all 16 banks
 to the REFab, MRS and SRE readiness flops. It is 16 levels deep in two-input gates and 7 cells deep in an
-ASAP7 mapping.
+ASAP7 mapping. The power unit's go leaves a flop of that unit and enters only the power-state gate, a few
+gates before the readiness flops.
 
 Readiness outputs
 -----------------
@@ -88,13 +97,14 @@ Readiness outputs
    * - ``phc_btt_pde_ok``
      - Read-to-PDE and write-to-PDE met
    * - ``phc_btt_pdx_ok``, ``phc_btt_srx_ok``
-     - In power-down with tPD met, or in self-refresh with tCKESR met
+     - In power-down with tPD met, or in self-refresh with tCKESR met, and no PDX or SRX announced
    * - ``phc_btt_bank_open``, ``phc_btt_bank_row``
      - Bank state after the bus commands up to T − 1 (a bank with a pending auto-precharge reads as closed)
    * - ``phc_btt_bank_refreshing`` (per bank)
      - An ACT in T + 1 would be inside the bank's tRFCpb or inside tRFCab
 
-Every command except PDX and SRX also needs the normal power state with tMRD, tXP and tXS met.
+Every command except PDX and SRX also needs the normal power state with tMRD, tXP and tXS met, counting an
+MRS, PDX or SRX announced for T.
 
 Two outputs serve the scheduler's masks for the command on its bus in T, which the readiness cannot
 count. The scheduler masks an ACT in T when its bus holds an ACT and ``phc_btt_faw_next`` is high, since the
@@ -102,9 +112,9 @@ two would then be the fourth and fifth of five ACTs inside tFAW. When its bus ho
 PREA and tRP is 1, an ACT to b may follow in T + 1 on ``phc_btt_act_after_pre_ok``, which is otherwise
 unused.
 
-A unit that learns of a command only from the bus (the refresh engine, the frequency and power unit)
-sees a REFpb, REFab, PDX or SRX ready one cycle after the command it follows, also for a parameter of 1.
-That latency belongs to the requesting unit.
+The refresh engine and the frequency and power unit learn of their own commands only from the bus, so a
+REFpb or REFab after the engine's previous command, and a PDX or SRX after PDE or SRE, is requested one
+cycle after its first legal cycle, also for a parameter of 1. That latency belongs to the requesting unit.
 
 The tracker has no clear input. It shares the block reset with the power unit, and no command reaches it
 before initialization releases the device reset, so every bank is closed and every counter is at zero

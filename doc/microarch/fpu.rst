@@ -97,22 +97,24 @@ both trackers. The hold of that cycle means nothing is picked in it, and an empt
 scheduler command is on the bus two cycles or more before, so the trackers' readiness counts all of them.
 Both schedulers load the go in the next cycle, and the command is on both buses two cycles after the
 decision. The hold after PDX falls one cycle after its go, so the first scheduler pick meets PDX on its
-own bus and masks for tXP.
+own bus and masks for tXP. The trackers count MRS, PDX and SRX from the go, so with tXP of 1 that pick is
+ready and reaches the bus in the cycle after PDX.
 
-The trackers count the unit's own commands only from the cycle after they are on the bus, so the unit
-spaces them itself. A count of cycles since the last go is compared with the parameter that the last
-command loads (tMRD after MRS, tPD after PDE, tXP after PDX, tXS after SRX, tRP after PREA). SRE has no
-entry, because SRX follows it only after the clock-change handshake, whose request waits for tCKESR by the
-same count. MRS and PDX follow only the unit's own commands, so this count alone decides them and they are
-exact: MRS after MRS by tMRD, MR0 after SRX by tXS, PDX after PDE by tPD. The release after MR7 and the
-clock-change request after SRE take effect a cycle after their decision, one cycle ahead of a command, and
-so wait for one more count.
+The trackers count the unit's PREA, PDE and SRE from the cycle after they are on the bus, and its MRS, PDX
+and SRX from the cycle they are on it. A go is decided two cycles before its command is on the bus, so the
+unit spaces its own commands itself. A count of cycles since the last go is compared with the parameter that
+the last command loads (tMRD after MRS, tPD after PDE, tXP after PDX, tXS after SRX, tRP after PREA). SRE
+has no entry, because SRX follows it only after the clock-change handshake, whose request waits for tCKESR
+by the same count. MRS and PDX follow only the unit's own commands, so this count alone decides them and
+they are exact: MRS after MRS by tMRD, MR0 after SRX by tXS, PDX after PDE by tPD. The release after MR7 and
+the clock-change request after SRE take effect a cycle after their decision, one cycle ahead of a command,
+and so wait for one more count.
 
-The request latency of the unit follows from this. A command is never decided in the cycle its
-predecessor is on the bus. PREA, PDE, SRE and SRX are decided on readiness for the next cycle but reach
-the bus a cycle later, so each can issue one cycle after the first cycle its timing allows, and SRE
-follows the drain's PREA by at least three cycles when a bank was open, because the tracker shows every
-bank closed only once it counts the PREA.
+The request latency of the unit follows from this. A command is never decided in the cycle its predecessor
+is on the bus, except a PDE after a PDX with tXP of 1. PREA, PDE, SRE and SRX are decided on readiness for
+the next cycle but reach the bus a cycle later, so each can issue one cycle after the first cycle its timing
+allows, and SRE follows the drain's PREA by at least three cycles when a bank was open, because the tracker
+shows every bank closed only once it counts the PREA.
 
 Handshake
 ---------

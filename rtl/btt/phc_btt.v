@@ -2,6 +2,8 @@ module phc_btt (
     clk,
     rst_n,
     phc_fpu_tbl,
+    phc_fpu_row_valid,
+    phc_fpu_row_type,
     phc_phy_row_valid,
     phc_phy_row_type,
     phc_phy_row_bg,
@@ -42,6 +44,8 @@ module phc_btt (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [PHC_TBL_W-1:0] phc_fpu_tbl;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire phc_fpu_row_valid;
+  input wire [PHC_ROW_TYPE_W-1:0] phc_fpu_row_type;
   input wire phc_phy_row_valid;
   input wire [PHC_ROW_TYPE_W-1:0] phc_phy_row_type;
   input wire [PHC_BG_W-1:0] phc_phy_row_bg;
@@ -197,6 +201,9 @@ module phc_btt (
   reg phc_btt_short_pd_q;
   reg phc_btt_one_rp_q;
   reg phc_btt_one_rtp_q;
+  reg phc_btt_one_mrd_q;
+  reg phc_btt_one_xp_q;
+  reg phc_btt_one_xs_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,6 +229,9 @@ module phc_btt (
       phc_btt_short_pd_q <= 1'b0;
       phc_btt_one_rp_q <= 1'b0;
       phc_btt_one_rtp_q <= 1'b0;
+      phc_btt_one_mrd_q <= 1'b0;
+      phc_btt_one_xp_q <= 1'b0;
+      phc_btt_one_xs_q <= 1'b0;
     end else begin
       phc_btt_short_rcdrd_q <= ~|phc_btt_t_rcdrd[PHC_T_RCDRD_W-1:2] & ~&phc_btt_t_rcdrd[1:0];
       phc_btt_short_rcdwr_q <= ~|phc_btt_t_rcdwr[PHC_T_RCDWR_W-1:2] & ~&phc_btt_t_rcdwr[1:0];
@@ -245,6 +255,9 @@ module phc_btt (
       phc_btt_short_pd_q <= ~|phc_btt_t_pd[PHC_T_PD_W-1:2] & ~&phc_btt_t_pd[1:0];
       phc_btt_one_rp_q <= ~|phc_btt_t_rp[PHC_T_RP_W-1:1];
       phc_btt_one_rtp_q <= ~|phc_btt_t_rtp[PHC_T_RTP_W-1:1];
+      phc_btt_one_mrd_q <= ~|phc_btt_t_mrd[PHC_T_MRD_W-1:1];
+      phc_btt_one_xp_q <= ~|phc_btt_t_xp[PHC_T_XP_W-1:1];
+      phc_btt_one_xs_q <= ~|phc_btt_t_xs[PHC_T_XS_W-1:1];
     end
   end
 
@@ -494,9 +507,20 @@ module phc_btt (
       .phc_btt_chain_ready_d(phc_btt_faw_ready_d)
   );
 
+  // power unit command of the next cycle
+  // both schedulers put the power unit's registered go on the bus in the next cycle, so the
+  // readiness registered now counts its MRS, PDX or SRX, and a command may follow one whose
+  // parameter is 1 directly
+  wire phc_btt_go_mrs = phc_fpu_row_valid & (phc_fpu_row_type == PHC_ROW_MRS);
+  wire phc_btt_go_pdx = phc_fpu_row_valid & (phc_fpu_row_type == PHC_ROW_PDX);
+  wire phc_btt_go_srx = phc_fpu_row_valid & (phc_fpu_row_type == PHC_ROW_SRX);
+  wire phc_btt_go_exit = phc_btt_go_pdx | phc_btt_go_srx;
+  wire phc_btt_go_wait = (phc_btt_go_mrs & ~phc_btt_one_mrd_q) |
+      (phc_btt_go_pdx & ~phc_btt_one_xp_q) | (phc_btt_go_srx & ~phc_btt_one_xs_q);
+
   // readiness for the cycle after next
-  wire phc_btt_normal_d = (phc_btt_power_d == PWR_NORMAL);
-  wire phc_btt_gate_d = phc_btt_normal_d & phc_btt_any_ready_d;
+  wire phc_btt_normal_d = (phc_btt_power_d == PWR_NORMAL) | phc_btt_go_exit;
+  wire phc_btt_gate_d = phc_btt_normal_d & phc_btt_any_ready_d & ~phc_btt_go_wait;
   wire phc_btt_refab_ready_d = phc_btt_gate_d & (&phc_btt_bank_idle_ready_d) &
       phc_btt_rfcab_ready_d;
   wire phc_btt_data_ready_d = phc_btt_rdpd_ready_d & phc_btt_wrpd_ready_d;
@@ -579,8 +603,8 @@ module phc_btt (
       phc_btt_refab_ok_q <= phc_btt_refab_ready_d;
       phc_btt_sre_ok_q <= phc_btt_refab_ready_d & phc_btt_data_ready_d;
       phc_btt_pde_ok_q <= phc_btt_gate_d & phc_btt_data_ready_d;
-      phc_btt_pdx_ok_q <= (phc_btt_power_d == PWR_DOWN) & phc_btt_exit_ready_d;
-      phc_btt_srx_ok_q <= (phc_btt_power_d == PWR_SELF) & phc_btt_exit_ready_d;
+      phc_btt_pdx_ok_q <= (phc_btt_power_d == PWR_DOWN) & ~phc_btt_go_exit & phc_btt_exit_ready_d;
+      phc_btt_srx_ok_q <= (phc_btt_power_d == PWR_SELF) & ~phc_btt_go_exit & phc_btt_exit_ready_d;
       phc_btt_faw_next_q <= ~phc_btt_faw_ready_d[2];
     end
   end

@@ -519,6 +519,8 @@ module phc_top (
           .clk                     (clk),
           .rst_n                   (phc_top_rst_n),
           .phc_fpu_tbl             (phc_fpu_tbl),
+          .phc_fpu_row_valid       (phc_fpu_row_valid),
+          .phc_fpu_row_type        (phc_fpu_row_type),
           .phc_phy_row_valid       (phc_phy_row_valid[pc]),
           .phc_phy_row_type        (phc_phy_row_type[pc*PHC_ROW_TYPE_W+:PHC_ROW_TYPE_W]),
           .phc_phy_row_bg          (phc_phy_row_bg[pc*PHC_BG_W+:PHC_BG_W]),
