@@ -1,6 +1,8 @@
 module phc_btt_chk (
     input logic        clk,
     input logic        rst_n,
+    input logic        phc_fpu_row_valid,
+    input logic [ 3:0] phc_fpu_row_type,
     input logic        phc_phy_row_valid,
     input logic [ 3:0] phc_phy_row_type,
     input logic [ 1:0] phc_phy_row_bg,
@@ -43,6 +45,9 @@ module phc_btt_chk (
   logic        act_after_pre;
   logic        own_next;
   logic        prev_own_next;
+  logic        channel_one;
+  logic        channel_wait;
+  logic        any_ready;
 
   logic        prev_act;
   logic        prev_pre;
@@ -71,13 +76,23 @@ module phc_btt_chk (
   assign row_is_act = phc_phy_row_valid && (phc_phy_row_type == PHC_ROW_ACT);
   assign row_is_pre = phc_phy_row_valid && (phc_phy_row_type == PHC_ROW_PRE);
   assign row_is_prea = phc_phy_row_valid && (phc_phy_row_type == PHC_ROW_PREA);
-  // a channel command whose successor the frequency and power unit may issue in the next cycle
+  // a power-state entry whose exit the frequency and power unit may issue in the next cycle
   assign own_next = phc_phy_row_valid &&
+      ((phc_phy_row_type == PHC_ROW_PDE && phc_btt_t_pd == 8'd1) ||
+       (phc_phy_row_type == PHC_ROW_SRE && phc_btt_t_ckesr == 8'd1));
+
+  // MRS, PDX or SRX on the bus, with a parameter of 1 and with a longer one
+  assign channel_one = phc_phy_row_valid &&
       ((phc_phy_row_type == PHC_ROW_MRS && phc_btt_t_mrd == 8'd1) ||
-       (phc_phy_row_type == PHC_ROW_PDE && phc_btt_t_pd == 8'd1) ||
        (phc_phy_row_type == PHC_ROW_PDX && phc_btt_t_xp == 8'd1) ||
-       (phc_phy_row_type == PHC_ROW_SRE && phc_btt_t_ckesr == 8'd1) ||
        (phc_phy_row_type == PHC_ROW_SRX && phc_btt_t_xs == 10'd1));
+  assign channel_wait = phc_phy_row_valid &&
+      ((phc_phy_row_type == PHC_ROW_MRS && phc_btt_t_mrd != 8'd1) ||
+       (phc_phy_row_type == PHC_ROW_PDX && phc_btt_t_xp != 8'd1) ||
+       (phc_phy_row_type == PHC_ROW_SRX && phc_btt_t_xs != 10'd1));
+  assign any_ready = (|phc_btt_act_ok) || (|phc_btt_act_after_pre_ok) || (|phc_btt_pre_ok) ||
+      (|phc_btt_rd_ok) || (|phc_btt_wr_ok) || (|phc_btt_refpb_ok) || phc_btt_prea_ok ||
+      phc_btt_refab_ok || phc_btt_mrs_ok || phc_btt_pde_ok || phc_btt_sre_ok;
 
   // bus and readiness of the cycle before
   always_ff @(posedge clk) begin
@@ -105,8 +120,8 @@ module phc_btt_chk (
 
   // The readiness of the cycle before allows every command on the bus, except where the command
   // before changed the state that readiness assumed: an ACT right after a PRE or PREA of its bank with
-  // tRP of 1, and a channel command right after one of the frequency and power unit's own whose
-  // parameter is 1 (MRS after SRX, PDX after PDE), which that unit spaces itself.
+  // tRP of 1, and PDX or SRX right after PDE or SRE with tPD or tCKESR of 1, which the frequency and
+  // power unit spaces itself. MRS, PDX and SRX are counted from the unit's go, a cycle ahead.
   assign act_after_pre = prev_one_rp && (prev_prea || (prev_pre && prev_bank == row_bank)) &&
       prev_act_after_pre_ok[row_bank];
 
@@ -138,6 +153,24 @@ module phc_btt_chk (
   a_srx :
   assert property (@(posedge clk) disable iff (!rst_n)
       (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_SRX) |-> prev_srx_ok || prev_own_next);
+  // the go of the cycle before is the row command on the bus, which the readiness already counts
+  a_go_on_bus :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phc_fpu_row_valid |=> phc_phy_row_valid && phc_phy_row_type == $past(phc_fpu_row_type));
+
+  // In the cycle of an MRS, PDX or SRX the readiness allows nothing for the next cycle when its
+  // parameter exceeds 1. With a parameter of 1 it allows what the command before left ready: PDE after
+  // PDX or SRX, whose PDE or SRE already waited for the data bursts, and MRS and REFab after MRS or
+  // SRX, which follow a closed and idle device.
+  a_channel_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) channel_wait |-> !any_ready);
+  a_channel_one_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (channel_one && phc_phy_row_type != PHC_ROW_MRS) |-> phc_btt_pde_ok);
+  a_channel_one_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (channel_one && phc_phy_row_type != PHC_ROW_PDX) |-> phc_btt_mrs_ok && phc_btt_refab_ok);
+
   a_row_type :
   assert property (@(posedge clk) disable iff (!rst_n)
       phc_phy_row_valid |-> (phc_phy_row_type <= PHC_ROW_SRX));
@@ -169,6 +202,8 @@ endmodule
 bind phc_btt phc_btt_chk u_phc_btt_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .phc_fpu_row_valid(phc_fpu_row_valid),
+    .phc_fpu_row_type(phc_fpu_row_type),
     .phc_phy_row_valid(phc_phy_row_valid),
     .phc_phy_row_type(phc_phy_row_type),
     .phc_phy_row_bg(phc_phy_row_bg),

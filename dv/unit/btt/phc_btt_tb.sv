@@ -237,6 +237,8 @@ module phc_btt_tb;
   logic clk;
   logic rst_n;
   logic [PHC_TBL_W-1:0] phc_fpu_tbl;
+  logic phc_fpu_row_valid;
+  logic [3:0] phc_fpu_row_type;
   logic phc_phy_row_valid;
   logic [3:0] phc_phy_row_type;
   logic [1:0] phc_phy_row_bg;
@@ -268,6 +270,8 @@ module phc_btt_tb;
       .clk(clk),
       .rst_n(rst_n),
       .phc_fpu_tbl(phc_fpu_tbl),
+      .phc_fpu_row_valid(phc_fpu_row_valid),
+      .phc_fpu_row_type(phc_fpu_row_type),
       .phc_phy_row_valid(phc_phy_row_valid),
       .phc_phy_row_type(phc_phy_row_type),
       .phc_phy_row_bg(phc_phy_row_bg),
@@ -303,6 +307,9 @@ module phc_btt_tb;
   btt_model bus_empty;
   int closed_now;
   bit power_now;
+  // MRS, PDX or SRX announced by the go of the cycle before, which is on the bus in this cycle
+  bit go_now;
+  kind_e go_kind;
   longint cyc;
   int passed;
   int failed;
@@ -444,9 +451,10 @@ module phc_btt_tb;
   endfunction
 
   // readiness in cycle cyc counts the bus up to cyc - 1 and speaks for cyc + 1, so it is compared
-  // with a copy of the model moved on one empty cycle
+  // with a copy of the model moved on one cycle that holds only the announced MRS, PDX or SRX
   function automatic void check_all();
     btt_model ahead = new model;
+    if (go_now) ahead.apply_row(go_kind, 0, 0, cyc);
     ahead.advance(cyc + 1);
     for (int k = K_ACT; k <= K_SRX; k++) begin
       int banks = (k <= K_REFPB) ? 16 : 1;
@@ -472,14 +480,19 @@ module phc_btt_tb;
       mismatch("faw_next", 0, phc_btt_faw_next, ahead.faw_next(cyc + 1));
   endfunction
 
-  // one cycle: the commands on the inputs are on the bus in cycle cyc
+  // one cycle: the commands on the inputs are on the bus in cycle cyc, and an announced command is
+  // counted by the readiness of this cycle, so it is in the bus-empty copy as well
   task automatic tick();
+    bit go_next = phc_fpu_row_valid;
+    kind_e go_next_kind = kind_e'(row_kind(phc_fpu_row_type));
     bus_empty  = new model;
     closed_now = -1;
+    if (go_now) bus_empty.apply_row(go_kind, 0, 0, cyc);
     if (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PREA) closed_now = 16;
     if (phc_phy_row_valid && phc_phy_row_type == PHC_ROW_PRE)
       closed_now = int'({phc_phy_row_bg, phc_phy_row_ba});
-    power_now = phc_phy_row_valid && phc_phy_row_type >= PHC_ROW_MRS;
+    power_now = phc_phy_row_valid &&
+        (phc_phy_row_type == PHC_ROW_PDE || phc_phy_row_type == PHC_ROW_SRE);
     if (phc_phy_row_valid) begin
       model.apply_row(kind_e'(row_kind(phc_phy_row_type)), int'({phc_phy_row_bg, phc_phy_row_ba}),
                       int'(phc_phy_row_addr), cyc);
@@ -493,6 +506,9 @@ module phc_btt_tb;
     cyc++;
     phc_phy_row_valid = 0;
     phc_phy_col_valid = 0;
+    phc_fpu_row_valid = 0;
+    go_now = go_next;
+    go_kind = go_next_kind;
     model.advance(cyc);
     bus_empty.advance(cyc);
     check_all();
@@ -536,6 +552,17 @@ module phc_btt_tb;
     phc_phy_row_addr = 15'(r);
   endfunction
 
+  // the frequency and power unit's MRS, PDX and SRX are announced by its registered go a cycle
+  // before they reach the bus, in a cycle with no other command
+  function automatic bit announced(kind_e k);
+    return k == K_MRS || k == K_PDX || k == K_SRX;
+  endfunction
+
+  function automatic void announce(kind_e k);
+    phc_fpu_row_valid = 1;
+    phc_fpu_row_type  = row_code(k);
+  endfunction
+
   function automatic void drive_col(bit write, bit auto_pre, int b);
     phc_phy_col_valid = 1;
     phc_phy_col_type = {write, auto_pre};
@@ -548,20 +575,21 @@ module phc_btt_tb;
     phc_fpu_tbl = pack_table(table_now);
     model.set_table(table_now);
     model.clear();
+    go_now = 0;
+    phc_fpu_row_valid = 0;
     rst_n = 0;
     #1;
     rst_n = 1;
     tick();
   endtask
 
-  // a command goes out only where the readiness of the cycle before could allow it, as in the block
-  // (the rules also allow an ACT right after PDX with tXP of 1, but its unit learns of the PDX only
-  // from the bus), except an ACT right after a precharge of its bank and a channel command right
-  // after MRS, PDE, PDX, SRE or SRX, which the frequency and power unit spaces itself
+  // a command goes out only where the readiness of the cycle before could allow it, as in the block,
+  // except an ACT right after a precharge of its bank and PDX or SRX right after PDE or SRE, which
+  // the frequency and power unit spaces itself
   function automatic bit legal_now(kind_e k, int b);
     if (!model.legal(k, b, cyc)) return 0;
     if (bus_empty.legal(k, b, cyc)) return 1;
-    if (power_now && (k == K_PREA || k >= K_MRS)) return 1;
+    if (power_now && (k == K_PDX || k == K_SRX)) return 1;
     return k == K_ACT && (closed_now == b || closed_now == 16);
   endfunction
 
@@ -577,6 +605,12 @@ module phc_btt_tb;
       bit row_blocks_col = 0;
       int row_bank = -1;
       int r;
+
+      if (go_now) begin
+        drive_row(go_kind, 0, $urandom_range(32767));
+        tick();
+        continue;
+      end
 
       if (resets && $urandom_range(2999) == 0) begin
         if (table_swaps) use_random_table();
@@ -632,7 +666,10 @@ module phc_btt_tb;
               ) != 0) begin
             r = -1;
           end
-          if (r >= 0) begin
+          if (r >= 0 && announced(cand_k[r])) begin
+            announce(cand_k[r]);
+            row_blocks_col = 1;
+          end else if (r >= 0) begin
             drive_row(cand_k[r], cand_b[r], $urandom_range(32767));
             row_bank = (cand_k[r] inside {K_ACT, K_PRE, K_REFPB}) ? cand_b[r] : -1;
             row_blocks_col = !(cand_k[r] inside {K_ACT, K_PRE, K_REFPB});
@@ -763,6 +800,24 @@ module phc_btt_tb;
     add("tXP", PHC_TF_XP, v, rp, 1, K_PDE, 0, K_PDX, 0, n, 0, n, 0, 1, K_ACT, 0, v);
     add("tCKESR", PHC_TF_CKESR, v, rp, 1, K_SRE, 0, n, 0, n, 0, n, 0, 0, K_SRX, 0, v);
     add("tXS", PHC_TF_XS, v, rp, 1, K_SRE, 0, K_SRX, 0, n, 0, n, 0, 1, K_ACT, 0, v);
+    // every command that can follow MRS, PDX and SRX
+    add("tMRD to MRS", PHC_TF_MRD, v, rp, 1, K_MRS, 0, n, 0, n, 0, n, 0, 0, K_MRS, 0, v);
+    add("tMRD to REFab", PHC_TF_MRD, v, rp, 1, K_MRS, 0, n, 0, n, 0, n, 0, 0, K_REFAB, 0, v);
+    add("tMRD to REFpb", PHC_TF_MRD, v, rp, 1, K_MRS, 0, n, 0, n, 0, n, 0, 0, K_REFPB, 9, v);
+    add("tMRD to SRE", PHC_TF_MRD, v, rp, 1, K_MRS, 0, n, 0, n, 0, n, 0, 0, K_SRE, 0, v);
+    add("tMRD to PREA", PHC_TF_MRD, v, rp, 1, K_MRS, 0, n, 0, n, 0, n, 0, 0, K_PREA, 0, v);
+    add("tXP to PRE", PHC_TF_XP, v, rp, 1, K_ACT, 4, K_PDE, 0, K_PDX, 0, n, 0, 2, K_PRE, 4, v);
+    add("tXP to PREA", PHC_TF_XP, v, rp, 1, K_ACT, 4, K_PDE, 0, K_PDX, 0, n, 0, 2, K_PREA, 0, v);
+    add("tXP to RD", PHC_TF_XP, v, rp, 1, K_ACT, 4, K_PDE, 0, K_PDX, 0, n, 0, 2, K_RD, 4, v);
+    add("tXP to WR", PHC_TF_XP, v, rp, 1, K_ACT, 4, K_PDE, 0, K_PDX, 0, n, 0, 2, K_WR, 4, v);
+    add("tXP to ACT of another bank", PHC_TF_XP, v, rp, 1, K_ACT, 4, K_PDE, 0, K_PDX, 0, n, 0, 2,
+        K_ACT, 15, v);
+    add("tXP to REFpb", PHC_TF_XP, v, rp, 1, K_PDE, 0, K_PDX, 0, n, 0, n, 0, 1, K_REFPB, 6, v);
+    add("tXP to REFab", PHC_TF_XP, v, rp, 1, K_PDE, 0, K_PDX, 0, n, 0, n, 0, 1, K_REFAB, 0, v);
+    add("tXP to PDE", PHC_TF_XP, v, rp, 1, K_PDE, 0, K_PDX, 0, n, 0, n, 0, 1, K_PDE, 0, v);
+    add("tXS to MRS", PHC_TF_XS, v, rp, 1, K_SRE, 0, K_SRX, 0, n, 0, n, 0, 1, K_MRS, 0, v);
+    add("tXS to REFpb", PHC_TF_XS, v, rp, 1, K_SRE, 0, K_SRX, 0, n, 0, n, 0, 1, K_REFPB, 3, v);
+    add("tXS to PDE", PHC_TF_XS, v, rp, 1, K_SRE, 0, K_SRX, 0, n, 0, n, 0, 1, K_PDE, 0, v);
     add("read to PDE", PHC_TF_RL, v, rp, 1, K_ACT, 0, S_RD, 0, n, 0, n, 0, 1, K_PDE, 0, v + 2);
     add("write to PDE", PHC_TF_WL, v + 1, rp, 1, K_ACT, 0, S_WR, 0, n, 0, n, 0, 1, K_PDE, 0, v + 4);
     add("RDA by tRTP", PHC_TF_RTP, v + 3, rp, 2, K_ACT, 10, S_RDA, 10, n, 0, n, 0, 1, K_ACT, 10,
@@ -782,14 +837,17 @@ module phc_btt_tb;
         n, 0, 1, K_PREA, 0, v + 20);
   endfunction
 
-  // each step goes on the bus in the first cycle the rules allow, and a rule of t cycles from the
-  // reference step in cycle S makes the target ready in S + t - 1, but not before the first cycle
-  // that counts the last step
+  // each step goes on the bus in the first cycle the rules allow, or a cycle later for a step that
+  // is announced, and a rule of t cycles from the reference step in cycle S makes the target ready in
+  // S + t - 1, but not before the first cycle that counts the last step, which for an announced step
+  // is its own cycle
   task automatic run_directed();
     longint at[4];
     longint ready_at;
     longint last;
     longint want;
+    bit last_announced;
+    bit ready_on_last;
     int errors_at_start;
     foreach (directed[i]) begin
       errors_at_start = errors;
@@ -801,19 +859,29 @@ module phc_btt_tb;
         int code = directed[i].step[s];
         int b = directed[i].bank[s];
         if (code == S_NONE) break;
+        last_announced = 0;
         if (code >= S_RD) begin
           wait_legal(code >= S_WR ? K_WR : K_RD, b, at[s]);
           drive_col(code >= S_WR, code[0], b);
+        end else if (announced(kind_e'(code))) begin
+          wait_legal(kind_e'(code), b, at[s]);
+          announce(kind_e'(code));
+          tick();
+          at[s] = cyc;
+          drive_row(kind_e'(code), b, 5);
+          last_announced = 1;
         end else begin
           wait_legal(kind_e'(code), b, at[s]);
           drive_row(kind_e'(code), b, 5);
         end
         last = at[s];
+        ready_on_last = dut_ok(directed[i].target, directed[i].target_bank);
         tick();
       end
-      wait_ok(directed[i].target, directed[i].target_bank, ready_at);
+      if (last_announced && ready_on_last) ready_at = last;
+      else wait_ok(directed[i].target, directed[i].target_bank, ready_at);
       want = at[directed[i].ref_step] + longint'(directed[i].gap) - 1;
-      if (want < last + 1) want = last + 1;
+      if (want < last + (last_announced ? 0 : 1)) want = last + (last_announced ? 0 : 1);
       if (ready_at != want) begin
         errors++;
         $display("%s: %s bank %0d ready %0d cycles after its reference, expected %0d",
@@ -931,12 +999,15 @@ module phc_btt_tb;
     bus_empty = new();
     closed_now = -1;
     power_now = 0;
+    go_now = 0;
     model.clear();
     cyc = 0;
     passed = 0;
     failed = 0;
     errors = 0;
     printed = 0;
+    phc_fpu_row_valid = 0;
+    phc_fpu_row_type = 0;
     phc_phy_row_valid = 0;
     phc_phy_row_type = 0;
     phc_phy_row_bg = 0;
