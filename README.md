@@ -159,7 +159,6 @@ while layout is incomplete.
 - `insert_race` reaches the cycles just before a forced-close PREA by chance and repeats its all-bank stream up to eight times until it does.
 - The device model reports random PHY values in the first cycle of simulation, before the reset reaches the flops, and the testbench clears that log before the test starts.
 - With tRTW of 1 a WR comes two cycles after the RD or RDA that ends a read batch, not one, because the batch turns from registered queue state a cycle after the last read is picked (`timing_turnaround_pairs`, listed in `dv/known_issues.list`). Turning in the cycle of the pick would put the batch decision behind the column pick on the 3.0 ns path. The same holds on the RTL before the registered unit boundaries.
-- With tXP of 1 the first scheduler command after PDX comes two cycles after it, not one, because the tracker's readiness sees the end of power-down only once it counts PDX (`timing_power_pairs`, listed).
 - `ref_close_earliest` fails its own stimulus check in the all-bank phase: none of 40 forced closes has its PREA at the column stop, where at least 10 are expected. Every PREA and REF of the test came at the first cycle timing allows and the per-bank phases pass (listed).
 - The power unit decides PDE, SRE, SRX and the PREA of a switch from the trackers' readiness, which looks one cycle ahead, and its command reaches the buses two cycles after the decision, so each can follow its first legal cycle by one cycle (Interface specification, Issue of power commands). Its own command sequences (MRS after MRS, PDX after PDE, MR0 after SRX) are spaced exactly.
 - The debt-bound constraints take the power-down exit term inside a maximum with the claim's close, on the argument that REFWAIT runs during the exit and no column reaches the bank before PDX. The refresh proofs have no power-down, so the argument is checked only by `pd_hold_debt_bound` and the refresh checker, not proved.
