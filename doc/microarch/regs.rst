@@ -8,9 +8,11 @@ is in the interface specification (Register map).
 Access
 ------
 
-Every access completes in its access phase with no wait state. The decode checks alignment and matches the
-fixed offsets, the three table blocks (by bits [9:8] and the word index) and the two counter blocks. Writes
-honour PSTRB byte by byte. Reads return zero on a write or an error.
+Every access completes in its access phase with no wait state, except one whose access phase begins while
+the internal reset is asserted. That access phase waits with PREADY low for the release and completes in the
+first released cycle. The decode checks alignment and matches the fixed offsets, the three table blocks (by
+bits [9:8] and the word index) and the two counter blocks. Writes honour PSTRB byte by byte. Reads return
+zero on a write or an error.
 
 Tables and configuration
 ------------------------

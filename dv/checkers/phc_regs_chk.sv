@@ -21,7 +21,7 @@ module phc_regs_chk (
   wire phc_chk_start = phc_chk_access && phc_apb_pwrite && (phc_apb_paddr == CTRL_ADDR) &&
       phc_apb_pstrb[1] && phc_apb_pwdata[8];
 
-  // response only in the access phase
+  // response only in the access phase, and with no wait state once the internal reset is released
   a_ready_access :
   assert property (@(posedge clk) disable iff (!rst_n) phc_apb_pready |-> phc_chk_access);
   a_error_access :
@@ -33,12 +33,14 @@ module phc_regs_chk (
       !(phc_chk_access && !phc_apb_pwrite && !phc_apb_pslverr) |-> (phc_apb_prdata == 32'd0));
 
   // master side of the transfer
+  // an access phase that starts inside the internal reset waits with PREADY low for its release
   a_enable_after_setup :
   assert property (@(posedge clk) disable iff (!rst_n) phc_apb_penable |-> phc_apb_psel && $past(
-      phc_apb_psel && !phc_apb_penable
+      phc_apb_psel && (!phc_apb_penable || !phc_apb_pready)
   ));
   a_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) phc_chk_access |=> !phc_apb_penable);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (phc_chk_access && phc_apb_pready) |=> !phc_apb_penable);
 
   // one switch request per accepted start
   a_switch_from_start :
