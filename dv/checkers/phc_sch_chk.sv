@@ -83,6 +83,7 @@ module phc_sch_chk (
     phc_chk_wq_head_slot,
     phc_chk_rq_valid_vec,
     phc_chk_rq_bank_vec,
+    phc_chk_rq_slot_vec,
     phc_chk_rq_flag_vec,
     phc_chk_rq_ts_vec,
     phc_chk_wq_flag_vec,
@@ -185,6 +186,7 @@ module phc_sch_chk (
   input logic [PHC_WSLOT_W-1:0] phc_chk_wq_head_slot;
   input logic [PHC_RQ_DEPTH-1:0] phc_chk_rq_valid_vec;
   input logic [PHC_RQ_DEPTH*PHC_BANK_W-1:0] phc_chk_rq_bank_vec;
+  input logic [PHC_RQ_DEPTH*PHC_RSLOT_W-1:0] phc_chk_rq_slot_vec;
   input logic [PHC_RQ_DEPTH-1:0] phc_chk_rq_flag_vec;
   input logic [PHC_RQ_DEPTH*CHK_TS_W-1:0] phc_chk_rq_ts_vec;
   input logic [PHC_WQ_DEPTH-1:0] phc_chk_wq_flag_vec;
@@ -622,8 +624,9 @@ module phc_sch_chk (
   int phc_chk_return;
   int phc_chk_hit;
   int phc_chk_rd_base;
-  int phc_chk_rd_linked_base;
   int phc_chk_wr_base;
+  int phc_chk_older;
+  int phc_chk_reopen;
   always_comb begin
     phc_chk_wl = phc_chk_field(PHC_T_WL_LSB, PHC_T_WL_W);
     phc_chk_min_batch = int'(phc_fpu_cfg[PHC_C_MIN_BATCH_LSB+:PHC_C_MIN_BATCH_W]);
@@ -652,9 +655,50 @@ module phc_sch_chk (
         phc_chk_field(PHC_T_WTRL_LSB, PHC_T_WTRL_W) + phc_chk_pd_exit + 5 + phc_chk_return;
     phc_chk_hit = phc_chk_field(PHC_T_CCDL_LSB, PHC_T_CCDL_W) +
         phc_chk_field(PHC_T_CCDS_LSB, PHC_T_CCDS_W);
-    phc_chk_rd_base = phc_chk_batches + PHC_WQ_DEPTH * phc_chk_hit + phc_chk_miss_rd;
-    phc_chk_rd_linked_base = phc_chk_batches + PHC_WQ_DEPTH * phc_chk_miss_wr + phc_chk_miss_rd;
-    phc_chk_wr_base = phc_chk_batches + PHC_RQ_DEPTH * phc_chk_hit + phc_chk_miss_wr;
+    phc_chk_rd_base = phc_chk_batches + phc_chk_miss_rd;
+    phc_chk_wr_base = phc_chk_batches + phc_chk_miss_wr;
+
+    // each older unit of the other queue: its own row miss, the reopening of the promoted
+    // unit's row, both turnarounds, one younger column before it and two waits for room
+    phc_chk_older = phc_chk_miss_rd + phc_chk_miss_wr + phc_chk_field(PHC_T_RTW_LSB, PHC_T_RTW_W) +
+        phc_chk_wl + 2 + phc_chk_field(PHC_T_WTRL_LSB, PHC_T_WTRL_W) + phc_chk_hit +
+        phc_chk_return / 4;
+
+    // a forced close can take a row opened for the chain before its column command
+    phc_chk_reopen = phc_chk_open + phc_chk_max(
+        phc_chk_field(PHC_T_RCDRD_LSB, PHC_T_RCDRD_W), phc_chk_field(PHC_T_RCDWR_LSB, PHC_T_RCDWR_W));
+  end
+
+  // units of the other queue that entered before each head, to its bank, and for the read head
+  // also in every bank
+  int phc_chk_rd_older_bank;
+  int phc_chk_rd_older_any;
+  int phc_chk_wr_older_bank;
+  always_comb begin
+    longint rd_entry;
+    longint wr_entry;
+    logic [PHC_BANK_W-1:0] rd_bank;
+    logic [PHC_BANK_W-1:0] wr_bank;
+    rd_entry = phc_chk_rd_ins_q[phc_chk_rq_head_slot];
+    wr_entry = phc_chk_wr_ins_q[phc_chk_wq_head_slot];
+    rd_bank = phc_chk_rq_bank_vec[0+:PHC_BANK_W];
+    wr_bank = phc_chk_wq_bank_vec[0+:PHC_BANK_W];
+    phc_chk_rd_older_bank = 0;
+    phc_chk_rd_older_any = 0;
+    phc_chk_wr_older_bank = 0;
+    for (int i = 0; i < PHC_WQ_DEPTH; i++) begin
+      if (phc_chk_wq_valid_vec[i] &&
+          phc_chk_wr_ins_q[phc_chk_wq_slot_vec[i*PHC_WSLOT_W+:PHC_WSLOT_W]] < rd_entry) begin
+        phc_chk_rd_older_any++;
+        if (phc_chk_wq_bank_vec[i*PHC_BANK_W+:PHC_BANK_W] == rd_bank) phc_chk_rd_older_bank++;
+      end
+    end
+    for (int i = 0; i < PHC_RQ_DEPTH; i++) begin
+      if (phc_chk_rq_valid_vec[i] &&
+          phc_chk_rd_ins_q[phc_chk_rq_slot_vec[i*PHC_RSLOT_W+:PHC_RSLOT_W]] < wr_entry &&
+          phc_chk_rq_bank_vec[i*PHC_BANK_W+:PHC_BANK_W] == wr_bank)
+        phc_chk_wr_older_bank++;
+    end
   end
 
   // Every cycle counts, those with the issued-read FIFO full included. Each REF issued during the
@@ -664,8 +708,11 @@ module phc_sch_chk (
   int phc_chk_rd_over_cycles_q;
   int phc_chk_rd_claims_q;
   logic phc_chk_rd_linked_q;
+  int phc_chk_rd_older_bank_q;
+  int phc_chk_rd_older_any_q;
   int phc_chk_wr_over_cycles_q;
   int phc_chk_wr_claims_q;
+  int phc_chk_wr_older_q;
   logic [PHC_RSLOT_W-1:0] phc_chk_rd_slot_q;
   logic [PHC_WSLOT_W-1:0] phc_chk_wr_slot_q;
   wire phc_chk_rd_over = phc_sch_rq_over_q && phc_sch_rq_count_q != '0;
@@ -676,8 +723,11 @@ module phc_sch_chk (
       phc_chk_rd_over_cycles_q <= 0;
       phc_chk_rd_claims_q <= 0;
       phc_chk_rd_linked_q <= 1'b0;
+      phc_chk_rd_older_bank_q <= 0;
+      phc_chk_rd_older_any_q <= 0;
       phc_chk_wr_over_cycles_q <= 0;
       phc_chk_wr_claims_q <= 0;
+      phc_chk_wr_older_q <= 0;
       phc_chk_rd_slot_q <= '0;
       phc_chk_wr_slot_q <= '0;
     end else begin
@@ -687,6 +737,8 @@ module phc_sch_chk (
         phc_chk_rd_over_cycles_q <= 0;
         phc_chk_rd_claims_q <= 2;
         phc_chk_rd_linked_q <= phc_chk_rd_over && phc_sch_rq_head_link;
+        phc_chk_rd_older_bank_q <= phc_chk_rd_older_bank;
+        phc_chk_rd_older_any_q <= phc_chk_rd_older_any;
       end else begin
         phc_chk_rd_over_cycles_q <= phc_chk_rd_over_cycles_q + 1;
         if (phc_sch_rq_head_link) phc_chk_rd_linked_q <= 1'b1;
@@ -695,6 +747,7 @@ module phc_sch_chk (
       if (!phc_chk_wr_over || phc_chk_wq_head_slot != phc_chk_wr_slot_q) begin
         phc_chk_wr_over_cycles_q <= 0;
         phc_chk_wr_claims_q <= 2;
+        phc_chk_wr_older_q <= phc_chk_wr_older_bank;
       end else begin
         phc_chk_wr_over_cycles_q <= phc_chk_wr_over_cycles_q + 1;
         if (phc_chk_ref_now) phc_chk_wr_claims_q <= phc_chk_wr_claims_q + 1;
@@ -702,41 +755,52 @@ module phc_sch_chk (
     end
   end
 
-  // a read linked to a queued write also waits for the writes queued ahead of that write
+  // Older units are counted in the cycle before the wait starts, and none can join them. A read
+  // linked to a queued write also waits for every write queued ahead of that write.
+  int phc_chk_rd_older;
   int phc_chk_rd_bound;
-  assign phc_chk_rd_bound = (phc_chk_rd_linked_q ? phc_chk_rd_linked_base : phc_chk_rd_base) +
-      phc_chk_rd_claims_q * phc_chk_claim;
+  int phc_chk_wr_bound;
+  assign phc_chk_rd_older = phc_chk_rd_linked_q ? phc_chk_rd_older_any_q : phc_chk_rd_older_bank_q;
+  assign phc_chk_rd_bound = phc_chk_rd_base + phc_chk_rd_older * phc_chk_older +
+      phc_chk_rd_claims_q * (phc_chk_claim + phc_chk_reopen);
+  assign phc_chk_wr_bound = phc_chk_wr_base + phc_chk_wr_older_q * phc_chk_older +
+      phc_chk_wr_claims_q * (phc_chk_claim + phc_chk_reopen);
 
   a_read_wait :
   assert property (@(posedge clk) disable iff (!rst_n) phc_chk_rd_over_cycles_q <= phc_chk_rd_bound)
   else
     $error(
-        "read slot %0d waited %0d cycles past the age cap, bound %0d with %0d claims of %0d",
+        "read slot %0d waited %0d cycles past the age cap, bound %0d: %0d older writes %s at %0d cycles, %0d claims at %0d + %0d",
         phc_chk_rq_head_slot,
         phc_chk_rd_over_cycles_q,
         phc_chk_rd_bound,
+        phc_chk_rd_older,
+        phc_chk_rd_linked_q ? string'("in any bank, linked read") : string'("to its bank"),
+        phc_chk_older,
         phc_chk_rd_claims_q,
-        phc_chk_claim
+        phc_chk_claim,
+        phc_chk_reopen
     );
   a_write_wait :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    phc_chk_wr_over_cycles_q <= phc_chk_wr_base + phc_chk_wr_claims_q * phc_chk_claim)
+  assert property (@(posedge clk) disable iff (!rst_n) phc_chk_wr_over_cycles_q <= phc_chk_wr_bound)
   else
     $error(
-        "write slot %0d waited %0d cycles past the age cap, bound %0d with %0d claims of %0d",
+        "write slot %0d waited %0d cycles past the age cap, bound %0d: %0d older reads to its bank at %0d cycles, %0d claims at %0d + %0d",
         phc_chk_wq_head_slot,
         phc_chk_wr_over_cycles_q,
-        phc_chk_wr_base + phc_chk_wr_claims_q * phc_chk_claim,
+        phc_chk_wr_bound,
+        phc_chk_wr_older_q,
+        phc_chk_older,
         phc_chk_wr_claims_q,
-        phc_chk_claim
+        phc_chk_claim,
+        phc_chk_reopen
     );
 
   // longest waits and least slack, for the test logs
   int phc_chk_rd_slack;
   int phc_chk_wr_slack;
   assign phc_chk_rd_slack = phc_chk_rd_bound - phc_chk_rd_over_cycles_q;
-  assign phc_chk_wr_slack = phc_chk_wr_base + phc_chk_wr_claims_q * phc_chk_claim -
-      phc_chk_wr_over_cycles_q;
+  assign phc_chk_wr_slack = phc_chk_wr_bound - phc_chk_wr_over_cycles_q;
   int phc_chk_rd_longest;
   int phc_chk_wr_longest;
   int phc_chk_rd_least;
@@ -783,6 +847,7 @@ bind phc_sch phc_sch_chk u_phc_sch_chk (
     .phc_chk_wq_head_slot(u_wq.u_queue.phc_sch_q_slot_q[PHC_WSLOT_W-1:0]),
     .phc_chk_rq_valid_vec(u_rq.u_queue.phc_sch_q_valid_q),
     .phc_chk_rq_bank_vec(u_rq.u_queue.phc_sch_q_bank_q),
+    .phc_chk_rq_slot_vec(u_rq.u_queue.phc_sch_q_slot_q),
     .phc_chk_rq_flag_vec(u_rq.u_queue.phc_sch_q_flag_q),
     .phc_chk_rq_ts_vec(u_rq.u_queue.phc_sch_q_ts_q),
     .phc_chk_wq_flag_vec(u_wq.u_queue.phc_sch_q_flag_q),
