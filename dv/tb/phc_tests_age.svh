@@ -114,10 +114,180 @@
           ));
   endtask
 
+  // promoted unit behind older row misses of the other queue to its bank
+
+  localparam int BEHIND_BANK_GROUP = 0;
+  localparam int BEHIND_BANK = 3;
+  localparam int BEHIND_ROW = 3;
+  localparam int BEHIND_MISS_ROW = 100;
+  localparam int BEHIND_STREAM_ROW = 1000;
+  localparam int BEHIND_STREAM_DEPTH = 8;
+  localparam int BEHIND_FRONT = 16;
+  localparam int BEHIND_LIMIT = 20000;
+
+  bit behind_stop;
+  int behind_streams;
+
+  // Wait bound of the interface specification with refresh off and no power-down, for a unit with
+  // older units of the other queue to its bank
+  function automatic int behind_bound(phc_dev_pkg::phc_timing_t t, bit write, int min_batch,
+                                      int older);
+    int close = sched_closing(t);
+    int open = ((t.rp > t.rc) ? t.rp : t.rc) + ((t.rrd_l > t.faw) ? t.rrd_l : t.faw);
+    int miss_rd = close + open + t.rcd_rd;
+    int miss_wr = close + open + t.rcd_wr;
+    int turn = t.rtw + t.wl + 2 + t.wtr_l;
+    int room = (t.rl > 59) ? t.rl - 59 : 0;
+    int older_cost = miss_rd + miss_wr + turn + t.ccd_l + t.ccd_s + 2 * room;
+    int claim = t.refwait + close + ((t.rp > 2) ? t.rp : 2) + ((t.rrefd > t.rrd_s) ? t.rrefd : t.rrd_s)
+        + 1 + t.rfc_pb;
+    int reopen = open + ((t.rcd_rd > t.rcd_wr) ? t.rcd_rd : t.rcd_wr);
+    int exit = t.pd + t.xp + 5;
+    return (min_batch + 1) * (miss_rd + miss_wr) + turn + older * older_cost +
+        (write ? miss_wr : miss_rd) + exit + 5 + 8 * room + 2 * (claim + reopen);
+  endfunction
+
+  // single units to one bank, each to a row of its own
+  task automatic behind_stream(bit write, bit [7:0] id, int pc, int row, int depth);
+    phc_axi_burst live[$];
+    int sent = 0;
+    behind_streams++;
+    while (!behind_stop) begin
+      while (live.size() != 0 && live[0].done) void'(live.pop_front());
+      if (live.size() < depth) begin
+        phc_axi_burst burst = unit_burst(write, id, mode0_addr(pc, BEHIND_BANK_GROUP, BEHIND_BANK,
+                                                               row + sent, sent % 16));
+        queue_burst(burst);
+        live.push_back(burst);
+        sent++;
+      end else begin
+        @(posedge clk);
+      end
+    end
+    behind_streams--;
+  endtask
+
+  function automatic int behind_cols(int pc, bit write, int bank, longint from, longint to);
+    int count = 0;
+    foreach (sched_log[i]) begin
+      int kind = sched_log[i].kind - SCHED_COL;
+      bit is_write = kind == int'(PHC_COL_WR) || kind == int'(PHC_COL_WRA);
+      if (sched_log[i].cycle > from && sched_log[i].cycle < to && sched_log[i].pc == pc &&
+          sched_log[i].kind >= SCHED_COL && sched_log[i].bank == bank && is_write == write)
+        count++;
+    end
+    return count;
+  endfunction
+
+  // The units of the other direction go to bank 3, one to each of the given number of rows and
+  // then one to row 3. The head, of its own direction, follows to row 3 and is promoted at once (SCH_AGE.CAP
+  // 1). It waits on the older unit of row 3, which cannot take its column command while an older
+  // unit of its queue to bank 3 is queued, and each of those is a row miss whose precharge closes
+  // row 3 again. Younger units of the other direction keep coming to other rows of bank 3.
+  task automatic behind_older(string label, bit write, int high, int low, int older);
+    phc_dev_pkg::phc_timing_t t = sched_table();
+    int pc = 0;
+    int bank = sched_bank(BEHIND_BANK_GROUP, BEHIND_BANK);
+    int cap = 1;
+    int min_batch = 0;
+    phc_axi_burst units[$];
+    phc_axi_burst head;
+    longint entered;
+    longint head_col;
+    longint wait_cycles;
+    int issued_before;
+    int queued;
+    int passed;
+    int bound;
+
+    t.ras = 60;
+    t.rc = 90;
+    t.rcd_rd = 20;
+    t.rcd_wr = 20;
+    program_table(int'(point), t);
+    set_refresh(int'(PHC_REF_OFF), 1, 8, 4, 0, 6, 1);
+    dev_refresh_cfg(int'(PHC_REF_OFF), 8);
+    sched_batching(high, low, min_batch, cap);
+    backpressure(0, 100);
+    t = sched_table();
+    wait_idle();
+    repeat (50) @(posedge clk);
+
+    sched_log.delete();
+    sched_log_on = 1'b1;
+    for (int i = 0; i <= older; i++) begin
+      int row = (i == older) ? BEHIND_ROW : BEHIND_MISS_ROW + i;
+      phc_axi_burst unit = unit_burst(!write, 8'd1, mode0_addr(pc, BEHIND_BANK_GROUP, BEHIND_BANK,
+                                                                row, 0));
+      queue_burst(unit);
+      units.push_back(unit);
+    end
+    foreach (units[i])
+    while (!units[i].hs_done || (units[i].write && units[i].w_sent < units[i].beats))
+      @(posedge clk);
+    repeat (8) @(posedge clk);
+
+    head = unit_burst(write, 8'd9, mode0_addr(pc, BEHIND_BANK_GROUP, BEHIND_BANK, BEHIND_ROW, 1));
+    queue_burst(head);
+    while (!head.hs_done || (head.write && head.w_sent < head.beats)) @(posedge clk);
+    entered = cycle_count;
+    behind_stop = 1'b0;
+    fork
+      behind_stream(!write, 8'd2, pc, BEHIND_STREAM_ROW, BEHIND_STREAM_DEPTH);
+    join_none
+    @(posedge clk);
+    head_col = SCHED_NONE;
+    while (head_col == SCHED_NONE && cycle_count < entered + 64'(BEHIND_LIMIT)) begin
+      @(posedge clk);
+      if (sched_log.size() != 0 && sched_log[$].kind >= SCHED_COL)
+        head_col = sched_find_col(pc, write, bank, entered);
+    end
+    behind_stop = 1'b1;
+    while (behind_streams != 0) @(posedge clk);
+    wait_idle();
+    sched_log_on = 1'b0;
+
+    issued_before = behind_cols(pc, !write, bank, 0, entered + 1);
+    queued = older + 1 - issued_before;
+    passed = behind_cols(pc, !write, bank, entered, head_col);
+    bound = behind_bound(t, write, min_batch, queued);
+    wait_cycles = (head_col == SCHED_NONE ? cycle_count : head_col) - entered - longint'(cap);
+    $display("%s: %s column command %0d cycles past the cap, %0d older units queued to bank %0d, %0d columns of the other direction before it, bound %0d",
+             label, write ? string'("write") : string'("read"), wait_cycles, queued, bank, passed, bound);
+
+    // the head waited on the older units of its bank, and within the bound
+    check(head_col != SCHED_NONE, $sformatf("%s: %s did not issue within %0d cycles", label,
+                                            head.describe(), BEHIND_LIMIT));
+    check(queued >= older - 2 && passed >= queued - 1, $sformatf(
+          "%s: %0d older units queued to bank %0d at entry and %0d columns of them before the head, the head did not wait behind them",
+          label, queued, bank, passed));
+    check(wait_cycles <= longint'(bound) + longint'(BEHIND_FRONT), $sformatf(
+          "%s: %s issued %0d cycles past the age cap, bound %0d", label, head.describe(),
+          wait_cycles, bound + BEHIND_FRONT));
+    foreach (units[i])
+    check(units[i].done && !units[i].bad, $sformatf("%s: %s did not complete cleanly", label,
+                                                    units[i].describe()));
+    check(head.done && !head.bad, $sformatf("%s: %s did not complete cleanly", label,
+                                            head.describe()));
+  endtask
+
+  // 24 reads to rows of bank 3, a read of row 3, then the write to row 3
+  task automatic test_promoted_write_behind_read_misses();
+    behind_older("promoted_write_behind_read_misses", 1'b1, 32, 0, 24);
+  endtask
+
+  // 12 writes to rows of bank 3, a write to row 3, then the read of row 3, with the batch turning
+  // to writes at one queued write
+  task automatic test_promoted_read_behind_write_misses();
+    behind_older("promoted_read_behind_write_misses", 1'b0, 1, 0, 12);
+  endtask
+
   task automatic age_tests(string name, output bit found);
     found = 1'b1;
     case (name)
       "age_wrap": fork test_age_wrap(); join
+      "promoted_write_behind_read_misses": fork test_promoted_write_behind_read_misses(); join
+      "promoted_read_behind_write_misses": fork test_promoted_read_behind_write_misses(); join
       default: found = 1'b0;
     endcase
   endtask
