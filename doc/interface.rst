@@ -64,6 +64,11 @@ No port accepts a transfer while the logic behind it is in reset or before initi
 * The PHY command valids and ``phc_phy_wdata_valid`` are low during reset, and read beats on
   ``phc_phy_rdata_valid`` are ignored.
 
+A read beat that the PHY returns after the release of the internal reset for a read issued before the reset
+is dropped as a beat with no read outstanding and sets ERR.ORPHAN_PC0 or ERR.ORPHAN_PC1. If a read issued
+after the release is already outstanding, the beat is taken as that read's data instead. The PHY must
+therefore be reset with the block.
+
 A reset asserts the device reset ``phc_dev_reset_n``, so the DRAM contents are undefined after every reset,
 including one that arrives during a frequency switch or during self-refresh exit.
 
@@ -91,8 +96,9 @@ for it.
 Clock-change handshake
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The handshake is four-phase, so a stale acknowledge from a handshake cut off by reset is never taken as the
-answer to a new request.
+The handshake is four-phase. An acknowledge that the clock generator raises for a request cut off by a reset
+can be taken as the answer to the next request. It is the grant only if ``phc_clk_ack_point`` equals the
+requested point, at which ``clk`` then runs, and a mismatch otherwise.
 
 1. The block drives the requested point on ``phc_clk_point`` and raises ``phc_clk_req``, but only while the
    synchronized ``phc_clk_ack`` is low. ``phc_clk_point`` is stable while ``phc_clk_req`` is high.
@@ -506,8 +512,8 @@ The table gives the outcome wherever requests can meet on one address or one res
        keep flowing, and bursts cut by the freeze continue at the new point. Data and order are as without
        a switch.
    * - Idle power-down and new requests
-     - Handshakes are accepted during power-down. The request ends power-down and waits for the exit, and
-       nothing is lost or reordered.
+     - Handshakes are accepted during power-down. A request that reaches a queue ends power-down and waits
+       for the exit, and nothing is lost or reordered (Idle power-down).
 
 
 PHY command interface
@@ -674,7 +680,10 @@ Scheduling
 Each pseudo-channel keeps its units in a read queue of 64 and a write queue of 32 and serves them in
 batches, either reads or writes. In a batch, the column command goes to the oldest unit of the batch
 whose row is open and whose timing allows it, and units in a bank group other than that of the last column
-command go first. The row command goes to the oldest unit that needs one. The batch turns to writes at the
+command go first. The row command goes to the oldest unit of the batch, among those that do not wait for a
+queued write, whose ACT or PRE the bank state and timing allow. A PRE is issued only to a bank to which no
+row hit of either queue is queued, apart from the PRE of a promoted unit (see `Age cap`_). A unit of the
+other queue can take an ACT when no unit of the batch needs a row command. The batch turns to writes at the
 high watermark (SCH_WM.HIGH) and back to reads at the low watermark (SCH_WM.LOW), in both cases after at
 least MIN_BATCH column commands. It turns at once when its queue is empty, when none of its units can
 progress by time alone, or when the oldest read waits for a queued write to the same unit. A promoted unit
@@ -682,10 +691,15 @@ can hold back the watermark turns (see `Age cap`_).
 A turn costs no cycle. It is decided with every column command up to the one on the bus counted, so the
 first column command of the new batch can follow the last one of the old batch in the next cycle, and it
 comes at the first cycle the timing rules allow (tRTW after a read, WL + 2 + tWTR_S or tWTR_L after a
-write) when nothing else holds it.
+write) when nothing else holds it. When the oldest read
+waits for a write that is a row miss while read row hits to the write's bank are queued, no unit is
+promoted and no write can progress by time alone, the batches therefore alternate every cycle. The hits
+issue in the read cycles, each at most one cycle later than in a read batch, until none is left and the
+write can take its row command.
 
 A read column command also needs room in the issued-read FIFO of the pseudo-channel, which has 32 entries.
-A read holds its entry from its column command until its second beat is captured, RL + 3 cycles later.
+A read holds its entry from its column command at T until its second beat is captured, and another read
+column command can take the entry from T + RL + 4.
 RREADY has no effect on the FIFO, because every queued read already owns its reorder-buffer slot. Read
 column commands are at least two cycles apart, the least that tCCD_S and tCCD_L allow, so the FIFO can be
 full only when RL is 60 or more, and then for at most RL − 59 consecutive cycles. A read that waits for room
@@ -787,7 +801,10 @@ Refresh
 -------
 
 Each pseudo-channel refreshes on its own. REF_CTRL.MODE selects off, all-bank (REFab) or per-bank (REFpb).
-Mode off exists for bandwidth comparison and gives the device no refresh.
+Mode off exists for bandwidth comparison and gives the device no refresh. In mode off the engine does not
+tick, and from the restart that follows the configuration load the debt stays at zero. Continuous mode
+still follows the debt, so it is on and counted when CONT_EN is set and ON is at or below zero, but it
+claims nothing.
 
 Interval
 ~~~~~~~~
@@ -839,9 +856,16 @@ then follows one cycle after the first cycle its timing allows.
 Continuous mode
 ~~~~~~~~~~~~~~~
 
-When REF_CTRL.CONT_EN is set, continuous mode turns on when the debt reaches REF_CONT.ON and off when it
-falls to REF_CONT.OFF. Both changes take effect in the first cycle of the new debt, so the REF that brings
-the debt to OFF is the last one claimed in continuous mode. While the mode is on, every refresh is claimed.
+When REF_CTRL.CONT_EN is set, continuous mode is on from the first cycle in which the debt is at or above
+REF_CONT.ON until the first cycle in which it is at or below REF_CONT.OFF, and both conditions are checked
+in every cycle. Both changes take effect in the first cycle of the new debt, so the REF that brings the
+debt to OFF is the last one claimed in continuous mode. While the mode is on, every refresh is claimed.
+
+The restart at device reset release and at SRX turns the mode off. With ON at or below zero the mode is
+therefore on again from the second cycle after the release or the SRX. A configuration load applies the
+new thresholds from the cycle after the grant, so the mode can turn on or off in the second cycle after
+the grant, also while the debt is frozen in self-refresh or before the device reset release. CNT.CONT
+counts every entry into the mode, these included.
 
 Per-bank order
 ~~~~~~~~~~~~~~
@@ -899,11 +923,13 @@ A command they picked in the cycle of the decision still reaches the bus, and PD
 the trackers count it. If the block stops being idle or a claim is raised before PDE is decided, it
 returns to normal operation without a PDE. Banks may remain open through power-down.
 
-Power-down ends in the first cycle in which a claim is held or the registered idle condition fails, for
-example through a valid at the port, a unit in the front end or a queue, a refresh debt reaching one, or a
-switch request. The power unit decides PDX in that cycle, or in the first cycle in which tPD has passed
-since PDE if that is later, and PDX is on both pseudo-channels two cycles after the decision (`Issue of
-power commands`_). The next command follows tXP later. The AXI port stays open during power-down.
+Power-down ends when a claim is held or the registered idle condition fails, for example through a valid
+at the port, a unit in the front end or a queue, a refresh debt reaching one, or a switch request. The
+power unit decides PDX in the first cycle, tPD or more cycles after its decision of PDE, in which one of
+these holds, and PDX is on both pseudo-channels two cycles after the decision (`Issue of power
+commands`_). If the condition has cleared by then, the device stays in power-down. Only a DECERR burst,
+which needs no DRAM access, passes through the block that quickly. The next command follows tXP later.
+The AXI port stays open during power-down.
 
 Issue of power commands
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -914,8 +940,9 @@ buses two cycles after the decision. The unit spaces its own commands exactly: M
 after PDE by tPD, MR0 after SRX by tXS, and the end of initialization or of a switch follows MR7 by tMRD.
 PDE, SRE, SRX and PREA are decided on the trackers' readiness, which counts the bus up to the cycle
 before and looks one cycle ahead, so each of them can follow the first cycle its timing rules allow by one
-cycle, and SRE follows its PREA by at least three cycles. A power command is never decided in the cycle
-its predecessor is on the bus.
+cycle, and SRE follows its PREA by at least three cycles when a bank was open. A command that follows its
+predecessor by one or two cycles is decided before that predecessor is on the bus or in the same cycle, as
+PDX is with tPD of 1 or 2.
 
 
 Register map
@@ -1132,7 +1159,7 @@ and a write DECERR, for example) set the bit once.
      - Device reset released
    * - 3
      - MRS
-     - Mode-register writes
+     - Mode-register writes of initialization, or after SRX of a switch
    * - 4
      - RUN
      - Normal operation
@@ -1150,7 +1177,7 @@ and a write DECERR, for example) set the bit once.
      - Switch, clock-change handshake
    * - 9
      - SRX
-     - Switch, leaving self-refresh
+     - Switch, leaving self-refresh, until SRX is decided
    * - 10
      - PD_ENTER
      - Power-down decided, PDE pending

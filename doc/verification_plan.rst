@@ -209,6 +209,11 @@ Regression run
 faults, beside the test stage, each into its own log in ``build/ci``, because the builds of the test stage
 leave most cores idle. Coverage and the planted faults follow once all of these pass.
 
+A test run that fails is a known issue only when ``dv/known_issues.list`` names its test and seed with the
+failure message that it prints, the run reaches its closing line, and every failure it counts is an error
+line carrying that message. Any other failure of the same run, a bound-checker assertion, a crash or a
+time-out included, fails the test stage, so a listed test still catches a new fault.
+
 The stage times of ``make ci`` in the README (Measured results) come from two runs of ``.ci/run``, each in a
 fresh clone with an empty HOME on an 8-core machine. The first used all eight cores while a layout ran
 on four threads beside it. The second was pinned to two cores with ``taskset -c 0,1``, so ``nproc`` and
@@ -245,7 +250,8 @@ Clocking, reset and initialization
    * - Initialization handshake to point 0 from any point, device reset hold, MR0 to MR7
      - ``reset_at_point1``, ``reset_at_point2``, ``mrs_values``
      - ``cg_phy_row`` (MRS)
-   * - Stale acknowledge of a cut handshake never taken as a grant, and no request while it is high
+   * - Acknowledge of a cut handshake taken as the grant only at the requested point, and no request while
+       it is high
      - ``reset_in_handshake``, ``reset_stale_ack_point0``, ``reset_stale_ack_point2``
      - ``cg_fpu_reset.cp_state.init_clock``, ``sr_clock``
    * - Reset in every sequencer state, then a write and a read checked
@@ -253,6 +259,10 @@ Clocking, reset and initialization
      - ``cg_fpu_reset``
    * - APB answers from the first cycle after the internal reset, PREADY low in reset
      - ``regs_first_cycle``
+     -
+   * - An APB access whose setup phase lies in the cycle in which ``rst_n`` rises waits with PREADY low
+       and completes in the first cycle after the release
+     - ``regs_access_across_release``
      -
 
 Initialization hold
@@ -351,9 +361,16 @@ PHY commands and timing
        first is on the bus); refresh and power commands never early and within their stated latencies
      - ``timing_read_pairs``, ``timing_write_pairs``, ``timing_activate_column``, ``timing_activate_pairs``,
        ``timing_precharge_pairs``, ``timing_row_cycle``, ``timing_turnaround_pairs``, ``timing_faw_fifth``,
-       ``timing_refresh_pairs``, ``timing_power_pairs`` (a bus monitor against the device model's earliest
-       legal cycle), tracker unit testbench
+       ``timing_refresh_pairs``, ``timing_power_pairs``, ``timing_activate_read_write`` and
+       ``timing_activate_same_queue`` (ACTs of both queues after PDX), ``timing_exit_txp_one``,
+       ``timing_batch_end_turn`` (the first column command after a batch ends),
+       ``timing_switch_exit_one`` (MR0 after SRX and MRS after MRS at 1), each with a bus monitor against
+       the device model's earliest legal cycle, and the tracker unit testbench
      - ``cg_spacing_exact``
+   * - The ACT after a claimed REFab or REFpb exactly tRFCab or tRFCpb of 1 after it, with a unit of its
+       bank queued and the row bus free in that cycle
+     - ``claim_refab_act_trfc1``, ``claim_refpb_act_trfc1``
+     - ``cg_spacing_exact`` (tRFCab, tRFCpb)
    * - Masks for the command on the bus: bank state whatever the table, tFAW after four ACTs at tRRD_S 1,
        one issue per request of the refresh engine and the power unit, channel-wide commands on both buses
        together with different write recovery on the two pseudo-channels
@@ -474,6 +491,12 @@ Refresh
        PREA in the first cycle its timing allows
      - every test (claim checker), ``claim_refwait_hits``, ``claim_close_earliest``
      - ``cg_ref_force``
+   * - Claimed REFpb within the longest claim and the debt within P while scheduler ACTs to other banks
+       come closer together than tRRD_S, with tRRD_S above tRRD_L and above max(tRC, tRAS + tRP)
+     - ``claim_refpb_rrd_s7_l2``, ``claim_refpb_rrd_s4_l1``, ``claim_refpb_rrd_s4_l2``,
+       ``claim_refpb_rrd_s5_l2``, ``claim_refpb_rrd_s6_l3``, ``claim_refpb_rrd_s7_l1``,
+       ``claim_refpb_one_bank_misses``
+     - ``cg_ref_command`` (claimed)
    * - Continuous mode with hysteresis
      - ``refresh_counters_match``
      - ``cg_ref_cont``
@@ -596,6 +619,15 @@ power unit. The directed tests take these counts as their stimulus checks:
 
 The gate-level build leaves the checker out, as it does the bound checkers.
 
+The tests ``claim_refpb_rrd_*``, ``claim_refpb_one_bank_misses``, ``claim_refab_act_trfc1`` and
+``claim_refpb_act_trfc1`` also measure every claim from its first cycle in the claim mask to the REF that
+ends it, and fail a claim that runs longer than the longest claim of the debt-bound constraints,
+max(REFWAIT + max(tRAS, tRTP, WL + 2 + tWR), E) + max(tRP, 2) + 1 plus tRFCab in all-bank mode or
+max(tRREFD, tRRD_S) in per-bank mode. The first two groups run at point 2 with tREFIpb 40, which the
+per-bank debt bound allows with tRRD_S 7 (37 or more) and which keeps a round of 16 REFpb within the
+device's retention limit at 10 ns a cycle (Device model). tREFIpb 60 would not. Their tXS is shortened to
+keep the refresh start constraint.
+
 Frequency switch and power states
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -647,6 +679,10 @@ Scheduler and read return path
    * - Promoted PRE waits for the other queue's older hits, also in the cycle after the head ahead of it
        issues
      - ``promoted_read_older_write_hit``, ``promoted_write_older_read_hit``
+     -
+   * - Read and write waits past the age cap within the wait bound under all-bank refresh in continuous
+       mode at tREFIab 32 and tRFCab 1
+     - ``claim_wait_bound_continuous``, the scheduler checker in every test
      -
    * - Insert in the cycle of an RDA, ACT or PRE to its bank
      - ``insert_race``
