@@ -236,6 +236,14 @@ looks ahead and the power unit registers its decisions.
      - +96.8
      - ``phc_ref_target_q`` to ``phc_ref_req_ba`` through ten fanout buffers
 
+The scheduler and its queues were run again on the RTL in which the batch turn selects the pick of the
+cycle that decides it, with a driving cell and a load on every port and the queue budgets measured on that
+RTL. The scheduler keeps +225.4 ps, on the same path as above through the write queue's link, the read queue
++60.4 ps, from ``phc_sch_q_col_ok`` to ``phc_sch_q_col_slot``, and the write queue +128.3 ps, from
+``phc_sch_q_search_col`` to ``phc_sch_q_search_slot``. Through the turn itself, from the queues' progress
+flags to the column enable and on into both queues, at least 280 ps remain in the scheduler's run. The other
+units were not run again.
+
 Before the registered boundaries every negative slack is on a path from port to port. The scheduler has 153
 such pairs of buses, from the tracker's readiness, the refresh engine's request, claim and force,
 ``phc_rrp_irf_ready`` and the power unit's hold and row command to the pick outputs ``phc_sch_row_*`` and
