@@ -191,6 +191,11 @@ unit) and 27 and 29 (tracker) were removed, and rows 31 to 34 were drawn from th
 one data fault each, so the split stays 14 to 16. Rows whose line moved keep their text and take the new
 line number.
 
+Row 5 stops the batch register, but a turn still selects the pick of its own cycle, so writes go on issuing
+one per turn, and only the write wait bound in ``min_batch_length`` stops the run. Row 2 counts every queued
+entry as a row hit, which holds back the precharges of row misses until they are promoted, and the
+random-read throughput of ``perf_rand_read`` falls below its target.
+
 Fault 1 reads the always-zero bit above the queue's valid vector, so it leaves the logic unchanged. Its row
 is proved equivalent by eqy (``formal/eqy/mutant1.eqy``) at DEPTH 4, where the changed term is the same as
 at every depth. At the product depths eqy splits the queue into about 12,800 partitions and needs over an
