@@ -963,7 +963,7 @@
     check(!ready, "PREADY stays high after rst_n falls");
     regs_reset_accesses(3, "first reset");
 
-    // access phase in the last cycle of the internal reset
+    // access phase in the last cycle of the internal reset, held into the first cycle after release
     @(negedge clk);
     regs_phase(1'b1, 1'b0, 1'b0, PHC_R_ID, 32'h0);
     #300 rst_n = 1'b1;
@@ -972,12 +972,19 @@
     regs_sample(ready, error, data);
     check(!ready, "PREADY high in the cycle before the internal reset is released");
     @(negedge clk);
+    regs_sample(ready, error, data);
+    check(ready && !error && data == 32'h5048_4301, $sformatf(
+          "access phase held into the first cycle after release: ready %0d error %0d data %h", ready,
+          error, data));
+
+    // the next access, back to back
+    @(negedge clk);
     regs_phase(1'b1, 1'b0, 1'b0, PHC_R_ID, 32'h0);
     @(negedge clk);
     regs_phase(1'b1, 1'b1, 1'b0, PHC_R_ID, 32'h0);
     regs_sample(ready, error, data);
     check(ready && !error && data == 32'h5048_4301, $sformatf(
-          "second cycle after release: ready %0d error %0d data %h", ready, error, data));
+          "access after the held one: ready %0d error %0d data %h", ready, error, data));
     @(negedge clk);
     regs_phase(1'b0, 1'b0, 1'b0, 12'h0, 32'h0);
 
