@@ -42,6 +42,22 @@ module phc_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (phc_chk_access && phc_apb_pready) |=> !phc_apb_penable);
 
+  // The master holds an access phase unchanged until PREADY is high. These check the testbench's APB
+  // driver, not the register file. A reset ends the access, so they are off while it is asserted.
+  logic phc_chk_waited;
+  always_ff @(posedge clk) phc_chk_waited <= phc_chk_access && !phc_apb_pready;
+
+  a_master_hold_select :
+  assert property (@(posedge clk) disable iff (!rst_n) phc_chk_waited |-> phc_chk_access);
+  a_master_hold_paddr :
+  assert property (@(posedge clk) disable iff (!rst_n) phc_chk_waited |-> $stable(phc_apb_paddr));
+  a_master_hold_pwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) phc_chk_waited |-> $stable(phc_apb_pwrite));
+  a_master_hold_pwdata :
+  assert property (@(posedge clk) disable iff (!rst_n) phc_chk_waited |-> $stable(phc_apb_pwdata));
+  a_master_hold_pstrb :
+  assert property (@(posedge clk) disable iff (!rst_n) phc_chk_waited |-> $stable(phc_apb_pstrb));
+
   // one switch request per accepted start
   a_switch_from_start :
   assert property (@(posedge clk) disable iff (!rst_n) phc_regs_switch_req |-> $past(
