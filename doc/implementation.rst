@@ -110,8 +110,11 @@ earliest time that the scheduler's flops require (``queue_boundary.txt``). An in
 arrival less the virtual clock's latency, and an output's maximum delay is the period plus the latency, less
 the uncertainty and the required time, each rounded up to 50 ps. The constraint file lists each pin's value,
 taken from the scheduler whose pick goes only to its bus registers. The values range from 0 ps (inputs from
-the scheduler's flops) to 2,350 ps (the link of an inserted entry, which follows the other queue's search in
-the same cycle) at the inputs, and from 250 ps to 1,500 ps at the outputs. An output that reaches only the
+the scheduler's flops) to 2,450 ps (the link of an inserted entry, which follows the other queue's search in
+the same cycle) at the inputs, and from 250 ps to 1,900 ps at the outputs. One value serves both queues,
+the later arrival and the earlier required time of the two, except for the per-bank hits that each queue
+gives the other's progress, which the batch turn follows in the same cycle. There the two directions differ
+by a search of 32 against 64 entries, and each queue keeps its own pair. An output that reaches only the
 scheduler's ports, or nothing, keeps the default unit budget.
 
 Reset is asserted asynchronously and released through the reset synchronizer. The temperature flag and the
@@ -232,6 +235,14 @@ looks ahead and the power unit registers its decisions.
      - +247.7
      - +96.8
      - ``phc_ref_target_q`` to ``phc_ref_req_ba`` through ten fanout buffers
+
+The scheduler and its queues were run again on the RTL in which the batch turn selects the pick of the
+cycle that decides it, with a driving cell and a load on every port and the queue budgets measured on that
+RTL. The scheduler keeps +225.4 ps, on the same path as above through the write queue's link, the read queue
++60.4 ps, from ``phc_sch_q_col_ok`` to ``phc_sch_q_col_slot``, and the write queue +128.3 ps, from
+``phc_sch_q_search_col`` to ``phc_sch_q_search_slot``. Through the turn itself, from the queues' progress
+flags to the column enable and on into both queues, at least 280 ps remain in the scheduler's run. The other
+units were not run again.
 
 Before the registered boundaries every negative slack is on a path from port to port. The scheduler has 153
 such pairs of buses, from the tracker's readiness, the refresh engine's request, claim and force,

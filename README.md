@@ -92,7 +92,7 @@ Peak is one 512-bit R beat per cycle.
 | cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 289 of 300 hit, 11 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | +573.5 ps; the worst path of the clock group is +855.4 ps, from the scheduler's row bus valid to its empty flag, and the ACT row-hit broadcast +1,155.3 ps | `make synth` |
-| worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | every unit positive on the current RTL: scheduler +263.2 ps, read queue +107.4, write queue +228.9, read return path +732.5, tracker +232.5, front end +632.0, register file +619.8, power unit +660.6, refresh engine +96.8. The target exits 1 because it also fails on every path from an input port to an output port without a flop, and 26 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
+| worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | every unit positive: scheduler +225.4 ps, read queue +60.4 and write queue +128.3 on the current scheduler RTL with a driving cell and load on every port, and, from an earlier run without them, read return path +732.5, tracker +232.5, front end +632.0, register file +619.8, power unit +660.6, refresh engine +96.8. The target exits 1 because it also fails on every path from an input port to an output port without a flop, and 26 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
 | cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 282,128 and 23,514 | `make synth` |
 | flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,300, on the RTL before the unit boundaries were registered (not run since) | `make flops` |
 | synthesized netlist, one top-level test | passes | not run on the netlist of the current RTL; last passed (`smoke` seed 1, 11 checks, 67,107 cycles) on the netlist of the RTL before the forced-close change, the queues' new pick and the registered unit boundaries | `make gate-sim` |
@@ -158,7 +158,6 @@ while layout is incomplete.
 - Claims do not reach the ports, so the claim checker takes the start of a claim from the refresh engine's claim mask, and a claim raised late is bounded only by the debt checks (Verification plan, Claim checker).
 - `insert_race` reaches the cycles just before a forced-close PREA by chance and repeats its all-bank stream up to eight times until it does.
 - The device model reports random PHY values in the first cycle of simulation, before the reset reaches the flops, and the testbench clears that log before the test starts.
-- With tRTW of 1 a WR comes two cycles after the RD or RDA that ends a read batch, not one, because the batch turns from registered queue state a cycle after the last read is picked (`timing_turnaround_pairs`, listed in `dv/known_issues.list`). Turning in the cycle of the pick would put the batch decision behind the column pick on the 3.0 ns path. The same holds on the RTL before the registered unit boundaries.
 - `ref_close_earliest` fails its own stimulus check in the all-bank phase: none of 40 forced closes has its PREA at the column stop, where at least 10 are expected. Every PREA and REF of the test came at the first cycle timing allows and the per-bank phases pass (listed).
 - The power unit decides PDE, SRE, SRX and the PREA of a switch from the trackers' readiness, which looks one cycle ahead, and its command reaches the buses two cycles after the decision, so each can follow its first legal cycle by one cycle (Interface specification, Issue of power commands). Its own command sequences (MRS after MRS, PDX after PDE, MR0 after SRX) are spaced exactly.
 - The debt-bound constraints take the power-down exit term inside a maximum with the claim's close, on the argument that REFWAIT runs during the exit and no column reaches the bank before PDX. The refresh proofs have no power-down, so the argument is checked only by `pd_hold_debt_bound` and the refresh checker, not proved.
