@@ -819,11 +819,12 @@ and with its timing met) and a REF is permitted. Such a REF is issued only in a 
 command. A REF that leaves the debt below zero is a pull-in.
 
 The engine claims its target when continuous mode is on or the debt is at least max(P − 1, 1), and only
-while a REF is permitted, so a claim always ends in a REF. A claimed bank takes no new ACT. Row hits to it
-may continue for REFWAIT cycles of the active table, after which the bank is force-closed. Its column
-commands stop, the engine issues PRE (PREA in all-bank mode) as soon as timing allows, and then the REF.
-Claimed refresh commands go before every scheduler row command, and only the frequency and power unit's
-commands go before them. No refresh command is issued while that unit holds the schedulers.
+while a REF is permitted, so a claim always ends in a REF. A claimed bank takes no new ACT until its REF is
+on the PHY bus, so an ACT to it can follow the REF by exactly tRFCab or tRFCpb. Row hits to it may continue
+for REFWAIT cycles of the active table, after which the bank is force-closed. Its column commands stop, the
+engine issues PRE (PREA in all-bank mode) as soon as timing allows, and then the REF. Claimed refresh
+commands go before every scheduler row command, and only the frequency and power unit's commands go before
+them. No refresh command is issued while that unit holds the schedulers.
 
 The engine learns that a command of its own was issued only from the PHY bus, in the cycle the command is
 on it, and it raises its next request at the end of that cycle. A REF therefore follows its PRE or PREA by

@@ -113,11 +113,11 @@ The SymbiYosys harness of this unit states the debt bound and forced-close progr
 constraints, at small table values. Its scheduler picks a request whose readiness is met, never an
 opportunistic one with its bank queued and never in a grant cycle, and registers the pick into the grant
 of the next cycle. Its bank state shows a granted command from the cycle after the grant and an ACT two
-cycles after the pick. Its claim task also states that the request of a grant cycle is the one picked in
-the cycle before. The exit phase is a free input there, limited to the sequence of the
-power unit: it rises only with a restart while refresh is stopped, never overlaps ``phc_fpu_ref_run`` and
-ends in the cycle that input rises. Its length is left free. The refresh checker asserts the same sequence
-in simulation.
+cycles after the pick. An ACT to a claimed bank is picked only before the claim shows or in the grant
+cycle of its REF. Its claim task also states that the request of a grant cycle is the one picked in the
+cycle before. The exit phase is a free input there, limited to the sequence of the power unit: it rises
+only with a restart while refresh is stopped, never overlaps ``phc_fpu_ref_run`` and ends in the cycle
+that input rises. Its length is left free. The refresh checker asserts the same sequence in simulation.
 
 Its claim task also states that a forced target already open in the cycle before has its close requested.
 With the harness's scheduler contract, which grants every urgent request whose timing is met, the close is

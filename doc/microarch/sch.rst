@@ -77,6 +77,11 @@ from them, and nothing outside the scheduler sees the pick itself.
 Once the head of the current queue has waited at least the age cap, younger entries may not take a column
 command to its bank, and its PRE waits only for older hits in the other queue.
 
+The scheduler takes the bank of a REFpb on its bus, or every bank for a REFab, out of the refresh engine's
+claim mask (``phc_ref_claim``), because the engine ends the claim only at the end of that cycle. The result
+(``phc_sch_claim``) masks the ACTs, so an ACT to the refreshed bank can be picked in the cycle its REF is on
+the bus and follow it by exactly tRFCab or tRFCpb. The queues take the same mask for their progress flags.
+
 The column inputs of the queue (the bank readiness ``phc_sch_q_col_ok``, the last bank group, the promotion
 flag, the column enable and the other queue's hits) come late in the cycle, so the search over the entries is
 done ahead of them. From registered state, a tree over the entries gives every entry the banks that hold an

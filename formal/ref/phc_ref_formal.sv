@@ -153,6 +153,9 @@ module phc_ref_formal (
   wire [15:0] phc_frm_target_mask = phc_frm_all_bank ? 16'hffff : (16'd1 << phc_frm_target);
   wire phc_frm_forced = |phc_ref_force;
   wire phc_frm_closed_now = phc_frm_claimed && ((phc_ref_claim & phc_frm_bank_open) == 16'd0);
+  // the scheduler releases the claim of a REF on the bus
+  wire [15:0] phc_frm_claim_live = (phc_frm_granted && phc_frm_is_ref) ?
+      (phc_ref_claim & ~phc_frm_target_mask) : phc_ref_claim;
 
   // environment state
   logic [5:0] phc_frm_claim_age_q;
@@ -236,7 +239,7 @@ module phc_ref_formal (
       end
     end
     phc_frm_open_past_q <= phc_frm_bank_open;
-    phc_frm_claim_past_q <= phc_ref_claim;
+    phc_frm_claim_past_q <= phc_frm_claim_live;
     phc_frm_claim_past2_q <= phc_frm_claim_past_q;
     phc_frm_valid_past_q <= rst_n && phc_ref_req_valid;
     phc_frm_run_past_q <= phc_frm_run;
@@ -301,7 +304,8 @@ module phc_ref_formal (
     assume ((phc_frm_refpb_ok & (phc_frm_bank_open | phc_frm_refreshing)) == 16'd0);
     assume (!phc_frm_refab_ok || ((phc_frm_bank_open | phc_frm_refreshing) == 16'd0));
     if (!phc_frm_init_q) begin
-      // an ACT picked in the cycle before a claim shows reaches the bank state a cycle later
+      // an ACT picked in the cycle before a claim shows, or in the grant cycle of its REF, reaches
+      // the bank state a cycle later
       assume ((phc_frm_bank_open & ~phc_frm_open_past_q & phc_frm_claim_past2_q) == 16'd0);
       // an ACT on the bus masks a REF to its bank in the same cycle
       if (phc_frm_grant_q && phc_frm_is_ref) begin

@@ -425,8 +425,13 @@ module phc_sch (
   wire [PHC_NUM_BANK-1:0] phc_sch_rd_col_ok =
       phc_btt_rd_ok & phc_sch_col_base & ~phc_sch_rd_mask & {PHC_NUM_BANK{phc_sch_irf_room}};
   wire [PHC_NUM_BANK-1:0] phc_sch_wr_col_ok = phc_btt_wr_ok & phc_sch_col_base & ~phc_sch_wr_mask;
+
+  // the claim of a REF on the bus ends with this cycle, so its banks take an ACT from the next
+  wire [PHC_NUM_BANK-1:0] phc_sch_bus_ref_bank = phc_sch_bus_refpb_bank |
+      {PHC_NUM_BANK{phc_sch_bus_refab}};
+  wire [PHC_NUM_BANK-1:0] phc_sch_claim = phc_ref_claim & ~phc_sch_bus_ref_bank;
   wire [PHC_NUM_BANK-1:0] phc_sch_act_ok =
-      (phc_btt_act_ok | phc_sch_act_after_pre) & ~phc_sch_act_mask & ~phc_ref_claim;
+      (phc_btt_act_ok | phc_sch_act_after_pre) & ~phc_sch_act_mask & ~phc_sch_claim;
 
   wire phc_sch_promo_rd = !phc_sch_batch_q && phc_sch_rq_over_q;
   wire phc_sch_promo_wr = phc_sch_batch_q && phc_sch_wq_over_q;
@@ -581,7 +586,7 @@ module phc_sch (
       .phc_sch_q_other_second_old(phc_sch_wq_second_old),
       .phc_sch_q_other_head_issue(phc_sch_wq_head_issue),
       .phc_sch_q_age_cap(phc_sch_age_cap),
-      .phc_sch_q_claim(phc_ref_claim),
+      .phc_sch_q_claim(phc_sch_claim),
       .phc_sch_q_force(phc_ref_force),
       .phc_sch_q_other_queue_hit(phc_sch_wq_queue_hit),
       .phc_sch_q_col_valid(phc_sch_rq_col_valid),
@@ -655,7 +660,7 @@ module phc_sch (
       .phc_sch_q_other_second_old(phc_sch_rq_second_old),
       .phc_sch_q_other_head_issue(phc_sch_rq_head_issue),
       .phc_sch_q_age_cap(phc_sch_age_cap),
-      .phc_sch_q_claim(phc_ref_claim),
+      .phc_sch_q_claim(phc_sch_claim),
       .phc_sch_q_force(phc_ref_force),
       .phc_sch_q_other_queue_hit(phc_sch_rq_queue_hit),
       .phc_sch_q_col_valid(phc_sch_wq_col_valid),
