@@ -826,6 +826,12 @@ engine issues PRE (PREA in all-bank mode) as soon as timing allows, and then the
 commands go before every scheduler row command, and only the frequency and power unit's commands go before
 them. No refresh command is issued while that unit holds the schedulers.
 
+While a claimed bank is closed and waits for its REF, the scheduler activates no bank at all, because
+every ACT to another bank restarts the tRRD_S that a REFpb needs. A bank counts as closed from the cycle
+after its PRE, PREA, RDA or WRA is on the PHY bus, or from the first cycle of a claim on a closed bank. No
+scheduler ACT is therefore issued from the second cycle after that command, or from the second cycle of
+such a claim, until the REF. In all-bank mode every bank is claimed, so this adds nothing there.
+
 The engine learns that a command of its own was issued only from the PHY bus, in the cycle the command is
 on it, and it raises its next request at the end of that cycle. A REF therefore follows its PRE or PREA by
 at least two cycles, and two REFs of one engine are at least two cycles apart. A PREA, once requested, is
@@ -1610,10 +1616,11 @@ during power-down waits for PDX, which may come up to tPD after PDE and two cycl
 and then for tXP. REFWAIT runs during that wait and no column command reaches the claimed bank before
 PDX, so the longer of the two counts. tRFCpb is absent from the per-bank bound because a
 REFpb blocks only its own bank and the next REFpb goes to another bank. Other banks keep taking ACTs during
-a per-bank claim, and the scheduler may issue one in the cycle before the claimed REFpb would be ready. That
-ACT delays the REFpb by up to tRRD_S − 1 cycles beyond tRP after the forced PRE, so the per-bank bound
-contains max(tRREFD, tRRD_S). A REFpb waits for tRREFD only when the claim starts right after the previous
-REFpb, and then no ACT to another bank can issue before that spacing has passed.
+a per-bank claim until the claimed bank is closed (see `Opportunistic refresh and claims`_). The last of
+them can be on the bus in the cycle after the forced PRE and delays the REFpb by up to tRRD_S − 1 cycles
+beyond tRP, so the per-bank bound contains max(tRREFD, tRRD_S). A REFpb waits for tRREFD only when the
+claim starts right after the previous REFpb, and then no ACT to another bank can issue before that spacing
+has passed.
 
 The refresh start constraint keeps the ticks dropped between SRX (or device reset release) and the start of
 refresh within the pull-in bound, so every bank is refreshed no later, counted from SRX, than after a run of

@@ -99,7 +99,9 @@ Meeting the debt bound
 
 A claim starts at max(P − 1, 1) and lasts at most REFWAIT plus the close, max(tRP, 2), the refresh
 spacing and one cycle for the grant on the bus. tRP counts at least two cycles because the REF is
-requested only once its PRE is on the bus. During power-down the claim waits for PDX and tXP while
+requested only once its PRE is on the bus. In per-bank mode the spacing is max(tRREFD, tRRD_S), because
+the scheduler picks no ACT while a claimed bank shows closed, so only the ACT on the bus in the cycle
+after the close can delay the REFpb. During power-down the claim waits for PDX and tXP while
 REFWAIT runs, and no column command reaches the bank before PDX, so the longer of the two counts. Under
 the debt-bound constraints of the interface specification (Register constraints) this is shorter than
 half an interval, so at most one tick arrives during a claim and the debt stays at or below P. The claim
@@ -114,10 +116,12 @@ constraints, at small table values. Its scheduler picks a request whose readines
 opportunistic one with its bank queued and never in a grant cycle, and registers the pick into the grant
 of the next cycle. Its bank state shows a granted command from the cycle after the grant and an ACT two
 cycles after the pick. An ACT to a claimed bank is picked only before the claim shows or in the grant
-cycle of its REF. Its claim task also states that the request of a grant cycle is the one picked in the
-cycle before. The exit phase is a free input there, limited to the sequence of the power unit: it rises
-only with a restart while refresh is stopped, never overlaps ``phc_fpu_ref_run`` and ends in the cycle
-that input rises. Its length is left free. The refresh checker asserts the same sequence in simulation.
+cycle of its REF, and a claimed REFpb is legal at the latest max(tRP, 2) + tRRD_S − 1 cycles after the
+close of its bank and tRREFD after the previous REFpb, as the scheduler's hold of ACTs allows. Its claim
+task also states that the request of a grant cycle is the one picked in the cycle before. The exit
+phase is a free input there, limited to the sequence of the power unit: it rises only with a restart
+while refresh is stopped, never overlaps ``phc_fpu_ref_run`` and ends in the cycle that input rises. Its
+length is left free. The refresh checker asserts the same sequence in simulation.
 
 Its claim task also states that a forced target already open in the cycle before has its close requested.
 With the harness's scheduler contract, which grants every urgent request whose timing is met, the close is

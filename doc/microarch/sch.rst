@@ -66,7 +66,8 @@ from them, and nothing outside the scheduler sees the pick itself.
   issued-read FIFO. The command auto-precharges when no other queued entry hits the bank.
 * Row. ACT for the oldest entry whose bank is closed, ready and not claimed by refresh, or PRE for the
   oldest entry whose bank is open to another row with no queued hit. Entries of the other queue may be
-  activated when no entry of the batch needs a row command.
+  activated when no entry of the batch needs a row command. No ACT is picked while a claimed bank is
+  closed (see below).
 * Row arbitration, highest first. The frequency and power unit, urgent refresh, the scheduler, then
   opportunistic refresh. A refresh request is granted only when the tracker and the masks allow it in that
   cycle. An opportunistic request is also withheld while its bank, or any bank for REFab, holds a queued
@@ -81,6 +82,14 @@ The scheduler takes the bank of a REFpb on its bus, or every bank for a REFab, o
 claim mask (``phc_ref_claim``), because the engine ends the claim only at the end of that cycle. The result
 (``phc_sch_claim``) masks the ACTs, so an ACT to the refreshed bank can be picked in the cycle its REF is on
 the bus and follow it by exactly tRFCab or tRFCpb. The queues take the same mask for their progress flags.
+
+While a bank of ``phc_sch_claim`` shows closed in the tracker's bank state, and no ACT to it is on the bus,
+every ACT is masked (``phc_sch_ref_hold``). Every ACT to another bank would otherwise restart the tRRD_S
+that the claimed REFpb needs, and a stream of ACTs spaced by tRRD_L or tRC below tRRD_S could keep the REFpb
+from ever becoming legal. The tracker shows a bank closed from the cycle after its PRE, PREA, RDA or WRA is
+on the bus, so only the ACT on the bus in that cycle can still delay the REFpb. In all-bank mode every bank
+is claimed and the hold masks nothing more. The hold is a 16-bit reduction of registered inputs beside the
+claim mask on ``phc_sch_q_act_ok``.
 
 The column inputs of the queue (the bank readiness ``phc_sch_q_col_ok``, the last bank group, the promotion
 flag, the column enable and the other queue's hits) come late in the cycle, so the search over the entries is

@@ -70,7 +70,8 @@ module phc_ref_chk (
   wire [9:0] phc_chk_close_a = (phc_chk_ras >= phc_chk_rtp) ? phc_chk_ras : phc_chk_rtp;
   wire [9:0] phc_chk_close = (phc_chk_close_a >= phc_chk_write_close) ? phc_chk_close_a :
       phc_chk_write_close;
-  // an ACT to another bank just before the REFpb is ready delays it by up to tRRD_S
+  // the scheduler holds its ACTs while the claimed bank is closed, so only the ACT on the bus in the
+  // first closed cycle delays the REFpb, by up to tRRD_S
   wire [9:0] phc_chk_rrefd = {2'd0, phc_fpu_tbl[PHC_T_RREFD_LSB+:PHC_T_RREFD_W]};
   wire [9:0] phc_chk_rrds = {2'd0, phc_fpu_tbl[PHC_T_RRDS_LSB+:PHC_T_RRDS_W]};
   wire [9:0] phc_chk_gap_pb = (phc_chk_rrefd >= phc_chk_rrds) ? phc_chk_rrefd : phc_chk_rrds;

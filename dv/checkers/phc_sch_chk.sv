@@ -266,13 +266,18 @@ module phc_sch_chk (
     phc_chk_pick_act |-> phc_btt_act_ok[phc_chk_row_bank] ||
       (phc_chk_pre_on_bus && phc_chk_field(PHC_T_RP_LSB, PHC_T_RP_W) == 1 &&
        phc_btt_act_after_pre_ok[phc_chk_row_bank]));
-  // a claim ends with its REF on the bus
+  // a claim ends with its REF on the bus, and a claimed bank that is closed holds every ACT until then
   wire [PHC_NUM_BANK-1:0] phc_chk_ref_bus_bank = phc_chk_bus_refab ? '1 :
       (phc_chk_bus_refpb ? PHC_NUM_BANK'(1) << phc_chk_bus_row_bank : '0);
   wire [PHC_NUM_BANK-1:0] phc_chk_claim_live = phc_ref_claim & ~phc_chk_ref_bus_bank;
+  wire [PHC_NUM_BANK-1:0] phc_chk_bus_act_bank = phc_chk_bus_act ?
+      PHC_NUM_BANK'(1) << phc_chk_bus_row_bank : '0;
   a_act_claimed :
   assert property (@(posedge clk) disable iff (!rst_n)
     phc_chk_pick_act |-> !phc_chk_claim_live[phc_chk_row_bank]);
+  a_act_refresh_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_pick_act |-> (phc_chk_claim_live & ~phc_btt_bank_open & ~phc_chk_bus_act_bank) == '0);
   a_pre_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
     phc_chk_pick_pre |-> phc_btt_pre_ok[phc_chk_row_bank]);

@@ -328,8 +328,8 @@ module phc_ref_formal (
         assume (phc_frm_prea_ok);
       end
     end
-    // an ACT to another bank picked in the cycle before the REFpb is ready, or in the grant cycle
-    // of the close, adds tRRD_S - 1
+    // the scheduler holds every ACT while a claimed bank shows closed, so only an ACT to another
+    // bank picked in the cycle before adds tRRD_S - 1
     if (phc_frm_per_bank && phc_frm_closed_now &&
         ({5'd0, phc_frm_closed_run} + 9'd2 >= {1'b0, phc_frm_rp_seen} + {1'b0, phc_frm_rrds}) &&
         ({4'd0, phc_frm_since_ref_q} + 8'd1 >= phc_frm_rrefd)) begin

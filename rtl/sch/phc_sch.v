@@ -430,8 +430,13 @@ module phc_sch (
   wire [PHC_NUM_BANK-1:0] phc_sch_bus_ref_bank = phc_sch_bus_refpb_bank |
       {PHC_NUM_BANK{phc_sch_bus_refab}};
   wire [PHC_NUM_BANK-1:0] phc_sch_claim = phc_ref_claim & ~phc_sch_bus_ref_bank;
+
+  // Every ACT waits while a claimed bank is closed, because an ACT to another bank restarts the
+  // tRRD_S that its REFpb needs. A claimed bank with its ACT on the bus is open.
+  wire phc_sch_ref_hold = |(phc_sch_claim & ~phc_btt_bank_open & ~phc_sch_bus_act_bank);
   wire [PHC_NUM_BANK-1:0] phc_sch_act_ok =
-      (phc_btt_act_ok | phc_sch_act_after_pre) & ~phc_sch_act_mask & ~phc_sch_claim;
+      (phc_btt_act_ok | phc_sch_act_after_pre) & ~phc_sch_act_mask & ~phc_sch_claim &
+      {PHC_NUM_BANK{!phc_sch_ref_hold}};
 
   wire phc_sch_promo_rd = !phc_sch_batch_q && phc_sch_rq_over_q;
   wire phc_sch_promo_wr = phc_sch_batch_q && phc_sch_wq_over_q;
