@@ -226,8 +226,10 @@ recorded here in the same form.
        before the forced PRE, so the forced-close bound with tRREFD alone is exceeded when tRRD_S is the
        larger of the two.
      - medium
-     - The per-bank debt-bound constraint and the progress bound use max(tRREFD, tRRD_S).
-     - ``timing_boundary``; proofs progress_pb and debt_pb (``make formal``)
+     - The per-bank debt-bound constraint and the progress bound use max(tRREFD, tRRD_S), and the scheduler
+       picks no ACT while a claimed bank is closed, so that only one ACT can come before the REFpb.
+     - ``timing_boundary``, ``claim_refpb_rrd_*``, ``claim_refpb_one_bank_misses``; proofs progress_pb and
+       debt_pb (``make formal``)
      - passes
    * - D6
      - The queues compared 13-bit time stamps, so an entry queued for 8,192 cycles or more looked young
