@@ -393,6 +393,86 @@ recorded here in the same form.
      - ``ref_close_earliest`` (seed 219) and ``claim_close_earliest`` (seed 1102), which failed on the
        earlier design; the claim checker in every test; the claim proof's close rule (``make formal``)
      - passes
+   * - D20
+     - In per-bank mode with tRRD_S above tRRD_L or above max(tRC, tRAS + tRP), a claimed REFpb waits for
+       tRRD_S after the last ACT, and every scheduler ACT allowed by its own shorter spacing restarts that
+       wait. The claim never ends, the debt passes P and banks go unrefreshed.
+     - high
+     - The scheduler picks no ACT while a claimed bank is closed, so at most one ACT delays the REFpb.
+     - ``claim_refpb_rrd_s7_l2``, ``claim_refpb_rrd_s4_l1``, ``claim_refpb_rrd_s4_l2``,
+       ``claim_refpb_rrd_s5_l2``, ``claim_refpb_rrd_s6_l3``, ``claim_refpb_rrd_s7_l1``,
+       ``claim_refpb_one_bank_misses``, which failed on the earlier design
+     - passes
+   * - D21
+     - The claim of a REF stayed set through the REF's own bus cycle and masked the ACT picked in that cycle,
+       so with tRFCab or tRFCpb of 1 the next ACT came at REF + 2. Under frequent refresh the lost cycle per
+       claim broke the wait bound.
+     - medium
+     - The scheduler and its checker release the banks of the REF on the bus in the cycle of that REF.
+     - ``claim_refab_act_trfc1``, ``claim_refpb_act_trfc1``, ``claim_wait_bound_continuous``, which failed on
+       the earlier design
+     - passes
+   * - D22
+     - With tRRD of 1, an ACT for the other queue came two cycles after an ACT of the current batch, because
+       the queue still counted the entry whose ACT was on the bus as needing a row command.
+     - low
+     - The queues form their row and progress summaries from the row-hit flags as the bus command updates
+       them.
+     - ``timing_activate_read_write``, which failed on the earlier design; ``timing_activate_same_queue``
+     - passes
+   * - D23
+     - With tXP of 1 the first command after PDX came at PDX + 2, because the tracker counted PDX only from
+       the cycle after its bus cycle. The same held for tMRD and tXS of 1.
+     - low
+     - The tracker counts MRS, PDX and SRX from the power unit's registered go, a cycle ahead of the bus.
+     - ``timing_power_pairs``, ``timing_exit_txp_one``, which failed on the earlier design;
+       ``timing_switch_exit_one``; tracker unit testbench (``make test``)
+     - passes
+   * - D24
+     - With tRTW of 1 the WR after the last read of a batch came at RD + 2, because the batch turned from
+       registered queue state a cycle after the last read was picked.
+     - low
+     - The turn is decided from registered state and applies to the pick of the same cycle. Both queues
+       search in every cycle, and the batch only enables one queue's column command.
+     - ``timing_turnaround_pairs``, ``timing_batch_end_turn``, which failed on the earlier design
+     - passes
+   * - D25
+     - An APB access whose setup phase is in the cycle rst_n rises waits in its access phase until the
+       internal reset is released, which APB allows, but the bound checker allowed no wait state.
+     - low
+     - The checker allows an access phase that continues while PREADY was low, and checks that the master
+       holds it.
+     - ``regs_access_across_release``, which failed on the earlier checker; ``regs_first_cycle``
+     - passes
+   * - D26
+     - The wait bound past the age cap counted the units of the other queue that a promoted unit waits on
+       at the column-command rate. A promoted unit's own ACT makes an older unit of its row a hit again, and
+       that queue's promoted head then closes the row, so each such unit costs a row miss. A write waited
+       4,149 cycles past the cap against a bound of 1,087.
+     - medium
+     - The bound counts each older unit of the other queue queued to the unit's bank as a row miss with a
+       turnaround, and the reopening of the unit's own row per refresh (Interface specification, Wait
+       bound). The scheduling is unchanged.
+     - ``promoted_write_behind_read_misses``, ``promoted_read_behind_write_misses``, which failed against the
+       earlier bound; ``a_read_wait`` and ``a_write_wait`` in every test
+     - passes
+   * - D27
+     - A flop at the tracker's or refresh engine's edge, with 350 or 450 ps of output window, could not also
+       hold its output 275 ps past the edge at the fast corner, because a hold buffer takes about 2.3 times
+       as long at the slow corner. The refresh engine's layout missed hold by 152 ps at its outputs.
+     - medium
+     - The receivers of these two splits take their hold allowance (output minimum +75 ps, input minimum
+       −225 ps), so the minimum delays still add up to −150 ps.
+     - ``make pnr`` (Synthesis and layout, Layout runs)
+     - see the README's layout table
+   * - D28
+     - The false paths from rst_n and the temperature flag applied to every unit run, where those inputs
+       come from synchronizer flops, so no layout timed the release of reset.
+     - medium
+     - The false paths apply to the synthesis of ``phc_top`` only, and unit runs budget both inputs as unit
+       connections, with recovery and removal timed at both corners.
+     - ``make pnr``
+     - see the README's layout table
 
 Registered unit boundaries
 --------------------------
