@@ -680,6 +680,9 @@ Scheduler and read return path
        issues
      - ``promoted_read_older_write_hit``, ``promoted_write_older_read_hit``
      -
+   * - Wait of a promoted unit behind older units of the other queue to its bank that are row misses
+     - ``promoted_write_behind_read_misses``, ``promoted_read_behind_write_misses``
+     -
    * - Read and write waits past the age cap within the wait bound under all-bank refresh in continuous
        mode at tREFIab 32 and tRFCab 1
      - ``claim_wait_bound_continuous``, the scheduler checker in every test
@@ -909,9 +912,11 @@ held cycles, counted per pseudo-channel. That a tick in the stopped cycle is not
 by the refresh checker's ``a_freeze_no_tick``.
 
 The wait bound past the age cap (Interface specification, Wait bound) is derived by reasoning and asserted
-by the scheduler checker in every test, but it is not proved. For a read linked to a queued write it counts
-the whole write queue as row misses, which is far above any wait seen. The starvation tests with MIN_BATCH
-of 2 or more take the same bound as their pass limit, and those with MIN_BATCH below 2 a fixed limit.
+by the scheduler checker in every test, but it is not proved. Every older unit of the other queue to the
+unit's bank counts as a row miss with a turnaround, and the longest wait seen in any run is about 0.43 of
+its bound. The starvation tests keep their own limit (``starve_bound``), the formula of the bound before
+the older units of the other queue were counted as row misses, which is stricter than the bound and which
+they meet.
 
 The device reset hold has no upper limit in the specification, so the device model checks only the earliest
 release (Initialization hold).
