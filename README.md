@@ -52,7 +52,7 @@ missing and calls `make ci`. SymbiYosys, eqy and the `read_slang` plugin of Yosy
 |---|---|---|
 | `make lint` | yes | `verible-verilog-format --verify` on every RTL, include and synthesis wrapper file, then Verilator `-Wall` and slang on the simulation and the synthesis build |
 | `make elab` | yes | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | yes | the reset-value check, the tracker unit testbench and the device-model self-test, then every top-level test list on the coverage build, with every bound checker; known issues (`dv/known_issues.list`) are reported and do not fail the stage |
+| `make test` | yes | the reset-value check, the tracker unit testbench and the device-model self-test, then every top-level test list on the coverage build, with every bound checker; a run listed in `dv/known_issues.list` with its test, seed and failure message is reported and does not fail the stage, and any other failure of that run does |
 | `make formal` | yes | every SymbiYosys task under `formal/` |
 | `make coverage` | yes | line and branch coverage of `rtl/` and every cover-point bin, from the data of the `make test` runs |
 | `make mutants` | yes | the 30 planted faults of `dv/mutants.tsv`, each on a copy of the tree against its own test (Verification plan, Planted faults) |
@@ -158,7 +158,11 @@ while layout is incomplete.
 - Claims do not reach the ports, so the claim checker takes the start of a claim from the refresh engine's claim mask, and a claim raised late is bounded only by the debt checks (Verification plan, Claim checker).
 - `insert_race` reaches the cycles just before a forced-close PREA by chance and repeats its all-bank stream up to eight times until it does.
 - The device model reports random PHY values in the first cycle of simulation, before the reset reaches the flops, and the testbench clears that log before the test starts.
-- `ref_close_earliest` fails its own stimulus check in the all-bank phase: none of 40 forced closes has its PREA at the column stop, where at least 10 are expected. Every PREA and REF of the test came at the first cycle timing allows and the per-bank phases pass (listed).
+- `ref_close_earliest` (seed 219) fails its own stimulus check in the all-bank phase: 9 of 40 forced closes have their PREA at the column stop, where at least 10 are expected. Every PREA and REF of the test came at the first cycle timing allows and the per-bank phases pass (listed).
+- `claim_close_earliest` (seed 1102) fails its own stimulus check in the all-bank phases since the batch turn applies to the pick of its own cycle: none of 24 forced closes has its timing still unmet at the end of REFWAIT, where at least one is needed. Every close came at the first cycle timing allows, and the per-bank phases reach both kinds (listed).
+- A read can wait forever under a legal all-bank table whose REFWAIT is below tRCDRD and whose tREFIab is short (tREFIab 36, REFWAIT 1, tRFCab 4, tRCDRD 40, P 2, pull-in 8): every claim force-closes the bank after its ACT and before its column command. No register constraint relates REFWAIT to tRCD. The wait bound grows with every REF, so only the testbench's watchdog stops such a run. The reset tables are far from it.
+- The wait bound past the age cap is loose: the longest wait seen in any run is about 0.43 of its bound (Verification plan, Known weaknesses).
+- The specification requires the PHY to be reset with the block (Interface specification, Reset). A PHY that is not, with a very short INIT.RESET_HOLD written before the grant, could return a beat of a read issued before the reset while a new read is outstanding, and the beat would be taken as that read's data. The design does not detect it.
 - The power unit decides PDE, SRE, SRX and the PREA of a switch from the trackers' readiness, which looks one cycle ahead, and its command reaches the buses two cycles after the decision, so each can follow its first legal cycle by one cycle (Interface specification, Issue of power commands). Its own command sequences (MRS after MRS, PDX after PDE, MR0 after SRX) are spaced exactly.
 - The debt-bound constraints take the power-down exit term inside a maximum with the claim's close, on the argument that REFWAIT runs during the exit and no column reaches the bank before PDX. The refresh proofs have no power-down, so the argument is checked only by `pd_hold_debt_bound` and the refresh checker, not proved.
 - A PREA of the refresh engine stays requested until granted, so it can go out after the scheduler has closed every bank, which costs a cycle and counts as a forced close. A PREA right after another PREA is masked, which no timing rule requires and neither requester can cause.
