@@ -614,8 +614,10 @@ power unit. The directed tests take these counts as their stimulus checks:
    * - ``claim_close_earliest``
      - Points 2, 0 and 1 in both modes with the reset REFWAIT, once with read streams (idle-first order
        in per-bank mode), which leave the close's timing met when REFWAIT is over, and once with bank 1
-       of every group written (fixed order), which leaves it waiting for write recovery. A point and mode
-       fails if it reached no close of either kind.
+       of every group written (fixed order), which leaves it waiting for write recovery. In all-bank mode
+       a claim can still end in a read batch with bank 1 written, so a third run writes every stream and
+       keeps row-hit writes going to the end of REFWAIT. A point and mode fails if it reached no close of
+       either kind.
 
 The gate-level build leaves the checker out, as it does the bound checkers.
 

@@ -7,14 +7,19 @@
   localparam int CLAIM_REFWAIT_ONE = 1;
   localparam int CLAIM_REFWAIT_LARGEST = 2;
 
-  // Streams to banks 0 and 1 of every group on both pseudo-channels, each to one row. With writes,
-  // the streams to bank 1 write, so that a close can wait for write recovery.
-  task automatic claim_streams_start(bit writes);
+  // stream mixes of a phase
+  localparam int CLAIM_MIX_READS = 0;
+  localparam int CLAIM_MIX_BANK1_WRITES = 1;
+  localparam int CLAIM_MIX_WRITES = 2;
+
+  // Streams to banks 0 and 1 of every group on both pseudo-channels, each to one row. The streams to
+  // bank 1, or to every bank, write, so that a close can wait for write recovery.
+  task automatic claim_streams_start(int mix);
     for (int pc = 0; pc < 2; pc++)
     for (int bg = 0; bg < 4; bg++)
     for (int ba = 0; ba < 2; ba++)
     sched_stream_start(
-        writes && ba == 1,
+        mix == CLAIM_MIX_WRITES || (mix == CLAIM_MIX_BANK1_WRITES && ba == 1),
         8'(64 + pc * 8 + bg * 2 + ba),
         pc,
         bg,
@@ -39,7 +44,7 @@
   // or idle-first order. The table keeps its other fields, with tXS and tMRD shortened so that
   // refresh starts in time after SRX.
   task automatic claim_phase(string label, int target, bit all_bank, int order, int refwait_kind,
-                             bit writes, int ticks, output int delta[6]);
+                             int mix, int ticks, output int delta[6]);
     int mode = all_bank ? int'(PHC_REF_ALL_BANK) : int'(PHC_REF_PER_BANK);
     phc_dev_pkg::phc_timing_t t = phc_dev_pkg::reset_table(target);
     int refwait = t.refwait;
@@ -58,7 +63,7 @@
     cycles = ticks * ((all_bank ? t.refi_ab : t.refi_pb) - 1);
 
     claim_counts(first_counts);
-    claim_streams_start(writes);
+    claim_streams_start(mix);
     repeat (cycles) @(posedge clk);
     sched_stream_end();
     wait_idle();
@@ -82,8 +87,9 @@
               ((i + all_bank) % 2 == 0 ? CLAIM_REFWAIT_ONE : CLAIM_REFWAIT_LARGEST);
           label = $sformatf("claim_refwait_hits point %0d %s REFWAIT kind %0d", order[i],
                             all_bank != 0 ? "all-bank" : "per-bank", refwait_kind);
-          claim_phase(label, order[i], all_bank[0], all_bank != 0 ? 0 : kind, refwait_kind, kind == 1,
-                      all_bank != 0 ? 6 : 48, delta);
+          claim_phase(label, order[i], all_bank[0], all_bank != 0 ? 0 : kind, refwait_kind,
+                      kind == 1 ? CLAIM_MIX_BANK1_WRITES : CLAIM_MIX_READS, all_bank != 0 ? 6 : 48,
+                      delta);
           check(delta[1] > 0, $sformatf(
                 "%s: no claim found row hits queued in its last REFWAIT cycle (%0d claims)",
                 label,
@@ -95,21 +101,23 @@
   endtask
 
   // The forced close comes in its first legal cycle. Read streams leave the close's timing met at
-  // the end of REFWAIT, and write streams leave it waiting for write recovery.
+  // the end of REFWAIT, and write streams leave it waiting for write recovery. In all-bank mode a
+  // claim can end in a read batch even with bank 1 written, so a phase with every stream writing
+  // follows, in which row-hit writes go on to the end of REFWAIT.
   task automatic test_claim_close_earliest();
     int order[3] = '{2, 0, 1};
+    string mix_name[3] = '{"reads", "reads and writes", "writes"};
     int delta[6];
     backpressure(0, 100);
     foreach (order[i]) begin
       for (int all_bank = 0; all_bank < 2; all_bank++) begin
         int met = 0;
         int unmet = 0;
-        for (int writes = 0; writes < 2; writes++) begin
-          string label = $sformatf("claim_close_earliest point %0d %s reads", order[i],
-                                   all_bank != 0 ? "all-bank" : "per-bank");
-          if (writes != 0) label = {label, " and writes"};
-          claim_phase(label, order[i], all_bank[0], all_bank != 0 ? 0 : 1 - writes,
-                      CLAIM_REFWAIT_RESET, writes[0], all_bank != 0 ? 6 : 48, delta);
+        for (int mix = 0; mix < (all_bank != 0 ? 3 : 2); mix++) begin
+          string label = $sformatf("claim_close_earliest point %0d %s %s", order[i],
+                                   all_bank != 0 ? "all-bank" : "per-bank", mix_name[mix]);
+          claim_phase(label, order[i], all_bank[0], all_bank != 0 ? 0 : 1 - mix, CLAIM_REFWAIT_RESET,
+                      mix, all_bank != 0 ? 6 : 48, delta);
           met += delta[2];
           unmet += delta[3];
         end
