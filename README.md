@@ -159,7 +159,6 @@ while layout is incomplete.
 - `insert_race` reaches the cycles just before a forced-close PREA by chance and repeats its all-bank stream up to eight times until it does.
 - The device model reports random PHY values in the first cycle of simulation, before the reset reaches the flops, and the testbench clears that log before the test starts.
 - `ref_close_earliest` (seed 219) fails its own stimulus check in the all-bank phase: 9 of 40 forced closes have their PREA at the column stop, where at least 10 are expected. Every PREA and REF of the test came at the first cycle timing allows and the per-bank phases pass (listed).
-- `claim_close_earliest` (seed 1102) fails its own stimulus check in the all-bank phases since the batch turn applies to the pick of its own cycle: none of 24 forced closes has its timing still unmet at the end of REFWAIT, where at least one is needed. Every close came at the first cycle timing allows, and the per-bank phases reach both kinds (listed).
 - A read can wait forever under a legal all-bank table whose REFWAIT is below tRCDRD and whose tREFIab is short (tREFIab 36, REFWAIT 1, tRFCab 4, tRCDRD 40, P 2, pull-in 8): every claim force-closes the bank after its ACT and before its column command. No register constraint relates REFWAIT to tRCD. The wait bound grows with every REF, so only the testbench's watchdog stops such a run. The reset tables are far from it.
 - The wait bound past the age cap is loose: the longest wait seen in any run is about 0.43 of its bound (Verification plan, Known weaknesses).
 - The specification requires the PHY to be reset with the block (Interface specification, Reset). A PHY that is not, with a very short INIT.RESET_HOLD written before the grant, could return a beat of a read issued before the reset while a new read is outstanding, and the beat would be taken as that read's data. The design does not detect it.
