@@ -576,7 +576,10 @@ in all-bank mode), and its REFWAIT is over at S + REFWAIT.
    * - Earliest close
      - The bank is open at S + REFWAIT and a cycle from then on in which its PRE (PREA in all-bank mode)
        is legal passes without one, except a cycle in which the power unit holds the schedulers or issues
-       a row command. A close before that cycle fails as well.
+       a row command. A close before that cycle fails as well. After an ACT to the bank (any bank in
+       all-bank mode) in S − 1, the engine can learn that the bank is open only with the flags of S + 1,
+       so a legal cycle before S + 2 may pass without the close (Interface specification, Opportunistic
+       refresh and claims).
    * - Claim mask
      - A per-bank claim shows more than one bank, or an all-bank claim not every bank.
 

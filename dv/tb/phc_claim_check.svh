@@ -27,6 +27,7 @@
     int forced_at;
     int due;
     bit done;
+    bit raced;
   } claim_episode_t;
 
   // Flags of the pick read at the falling edge belong to the commands of the cycle after the next
@@ -34,6 +35,10 @@
   claim_pick_t claim_pick[2];
   claim_pick_t claim_prior[2];
   claim_episode_t claim_ep[2][CLAIM_UNITS];
+
+  // the last ACT on each bus, for a claim raised as it issues
+  int claim_act_at[2] = '{CLAIM_NONE, CLAIM_NONE};
+  int claim_act_bank[2];
 
   // samples reached, per pseudo-channel
   int claim_started[2];
@@ -153,6 +158,7 @@
         claim_pick[pc].valid = 1'b0;
         claim_prior[pc].valid = 1'b0;
         for (int u = 0; u < CLAIM_UNITS; u++) claim_ep[pc][u].active = 1'b0;
+        claim_act_at[pc] = CLAIM_NONE;
       end else begin
         claim_pick_t current = claim_read(pc);
         // the grant is registered with its command on the bus, so it is read in that cycle
@@ -237,7 +243,8 @@
             met_at_anchor: 1'b0,
             forced_at: CLAIM_NONE,
             due: CLAIM_NONE,
-            done: 1'b0
+            done: 1'b0,
+            raced: claim_act_at[pc] == now - 1 && mask[claim_act_bank[pc]]
         };
         claim_started[pc]++;
         if (u == CLAIM_ALL && p.claim != 16'hffff)
@@ -317,7 +324,11 @@
                      ));
         continue;
       end
-      if (legal && claim_ep[pc][u].due == CLAIM_NONE) begin
+      // An ACT issued in the cycle before the claim shows reaches the engine's bank state one cycle
+      // into it, so a close of such a bank is due no earlier than S + 2 (Interface specification,
+      // Opportunistic refresh and claims).
+      if (legal && claim_ep[pc][u].due == CLAIM_NONE &&
+          !(claim_ep[pc][u].raced && now < claim_ep[pc][u].start + 2)) begin
         if (excused) claim_held_off[pc]++;
         else claim_ep[pc][u].due = now;
       end
@@ -345,6 +356,11 @@
                      claim_ep[pc][u].forced_at
                      ));
       end
+    end
+
+    if (row_on && row_kind == PHC_ROW_ACT) begin
+      claim_act_at[pc]   = now;
+      claim_act_bank[pc] = row_bank;
     end
   endfunction
 
