@@ -110,8 +110,8 @@ earliest time that the scheduler's flops require (``queue_boundary.txt``). An in
 arrival less the virtual clock's latency, and an output's maximum delay is the period plus the latency, less
 the uncertainty and the required time, each rounded up to 50 ps. The constraint file lists each pin's value,
 taken from the scheduler whose pick goes only to its bus registers. The values range from 0 ps (inputs from
-the scheduler's flops) to 2,450 ps (the link of an inserted entry, which follows the other queue's search in
-the same cycle) at the inputs, and from 250 ps to 1,900 ps at the outputs. One value serves both queues,
+the scheduler's flops) to 2,550 ps (the link of an inserted entry, which follows the other queue's search in
+the same cycle) at the inputs, and from 200 ps to 1,900 ps at the outputs. One value serves both queues,
 the later arrival and the earlier required time of the two, except for the per-bank hits that each queue
 gives the other's progress, which the batch turn follows in the same cycle. There the two directions differ
 by a search of 32 against 64 entries, and each queue keeps its own pair. An output that reaches only the

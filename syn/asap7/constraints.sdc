@@ -126,49 +126,52 @@ proc phc_queue_budget {direction budgets} {
 
 if {[string match phc_sch_?q [current_design]]} {
   phc_queue_budget in {
-    0 {last_bg other_hit other_older_hit promo}
-    50 {now older_ts second_ts upd_row}
+    0 {last_bg other_hit other_older_hit promo upd_row}
+    50 {now older_ts second_ts}
     100 {upd_bank}
-    150 {upd_act}
+    250 {upd_act}
     300 {other_old upd_close}
     400 {other_second_old}
     500 {pre_ok}
-    550 {claim force}
-    700 {act_ok}
-    750 {promo_pre_ok}
-    950 {age_cap ins_slot ins_valid}
+    550 {force}
+    650 {claim}
+    700 {promo_pre_ok}
+    950 {act_ok age_cap ins_slot ins_valid}
     1100 {col_ok}
-    1200 {ins_bank search_bank}
-    1250 {ins_col ins_row search_col search_row}
+    1250 {ins_bank search_bank}
+    1300 {ins_row search_row}
+    1350 {ins_col search_col}
     1550 {ins_flag}
     1850 {col_enable wr_issue_slot}
-    2000 {other_head_issue wr_issue}
-    2250 {ins_link_slot}
-    2450 {ins_link}
+    1950 {other_head_issue wr_issue}
+    2350 {ins_link_slot}
+    2550 {ins_link}
   }
   phc_queue_budget out {
-    250 {busy_d col_ap col_col hit_ge2}
+    200 {busy_d}
+    250 {col_ap col_col hit_ge2}
     300 {hit_ge1}
-    350 {act_addr act_bank col_bank row_addr row_bank}
-    400 {search_hit}
+    350 {act_addr act_bank row_addr}
+    400 {col_bank row_bank search_hit}
     450 {count_d row_act}
     500 {act_valid needs_row}
-    550 {search_slot}
-    600 {col_slot col_valid row_valid}
+    550 {col_valid row_valid search_slot}
+    600 {col_slot}
     650 {head_issue}
     750 {head_old}
     850 {second_old}
-    1200 {head_ts_q head_valid_q progress second_ts_q}
-    1250 {over_q}
-    1300 {count_q head_link}
-    1600 {head_bank_q}
+    1200 {head_ts_q second_ts_q}
+    1250 {head_valid_q progress}
+    1300 {head_link over_q}
+    1350 {count_q}
+    1550 {head_bank_q}
     1900 {older_hit_q}
   }
   # Each queue's hits feed the other queue's progress, on which the batch turn waits, and the read
   # queue's progress searches the longer queue. The two directions therefore have budgets of their own.
   if {[current_design] eq "phc_sch_rq"} {
     phc_queue_budget in {800 {other_queue_hit}}
-    phc_queue_budget out {1700 {queue_hit}}
+    phc_queue_budget out {1750 {queue_hit}}
   } else {
     phc_queue_budget in {950 {other_queue_hit}}
     phc_queue_budget out {1900 {queue_hit}}
