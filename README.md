@@ -92,7 +92,7 @@ Peak is one 512-bit R beat per cycle.
 | cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 289 of 300 hit, 11 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | +573.5 ps; the worst path of the clock group is +855.4 ps, from the scheduler's row bus valid to its empty flag, and the ACT row-hit broadcast +1,155.3 ps | `make synth` |
-| worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | every unit positive: scheduler +225.4 ps, read queue +60.4 and write queue +128.3 on the current scheduler RTL with a driving cell and load on every port, and, from an earlier run without them, read return path +732.5, tracker +232.5, front end +632.0, register file +619.8, power unit +660.6, refresh engine +96.8. The target exits 1 because it also fails on every path from an input port to an output port without a flop, and 26 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
+| worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | every unit positive on the current RTL with a driving cell and load on every port: scheduler +135.9 ps, read queue +60.4, write queue +128.3 (queue budgets measured before the ACT hold for claimed refresh), read return path +714.9, tracker +171.4, front end +632.0, register file +585.8, power unit +648.6, refresh engine +86.1. The target exits 1 because it also fails on every path from an input port to an output port without a flop, and 29 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
 | cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 282,128 and 23,514 | `make synth` |
 | flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,300, on the RTL before the unit boundaries were registered (not run since) | `make flops` |
 | synthesized netlist, one top-level test | passes | not run on the netlist of the current RTL; last passed (`smoke` seed 1, 11 checks, 67,107 cycles) on the netlist of the RTL before the forced-close change, the queues' new pick and the registered unit boundaries | `make gate-sim` |
@@ -167,4 +167,4 @@ while layout is incomplete.
 - A PREA of the refresh engine stays requested until granted, so it can go out after the scheduler has closed every bank, which costs a cycle and counts as a forced close. A PREA right after another PREA is masked, which no timing rule requires and neither requester can cause.
 - The exact-spacing tests measure isolated pairs, each queued behind a power-down exit, not pairs under load. The column pairs run at tRCD 4, and the explicit PRE pairs need an age cap of 1 to promote the row miss (Verification plan, PHY commands and timing).
 - `make synth-units` times the scheduler with its queue netlists inside, not the queue abstracts its layout reads, and checks no hold. The queues' budgets are measured from the current scheduler and must be measured again when it changes. The queues' column-row output feeds only the scheduler's bound checker and is a false path in the constraints. The tracker's readiness outputs keep +232.5 ps and the refresh engine's request bank +96.8 ps before placement, which clock tree synthesis will take into.
-- The AXI ready outputs of the front end follow the power unit's enable and configuration, and the APB read data, PSLVERR and PREADY follow the APB inputs and the status inputs, without a flop in the front end or the register file. These 26 paths from an input port to a block port pass their budgets in `make synth-units` by 619.8 ps or more, but the architecture allows no path from port to port, so the target exits 1 on them. Registering them would move the freeze of the AXI port by a cycle and add an APB wait state, both visible in the interface specification, and was not done.
+- The AXI ready outputs of the front end follow the power unit's enable and configuration, and the APB read data, PSLVERR and PREADY follow the APB inputs and the status inputs, without a flop in the front end or the register file. These 29 paths from an input port to a block port (4 in the front end, 25 in the register file) pass their budgets in `make synth-units` by 585.8 ps or more, but the architecture allows no path from port to port, so the target exits 1 on them. Registering them would move the freeze of the AXI port by a cycle and add an APB wait state, both visible in the interface specification, and was not done.
