@@ -238,13 +238,12 @@ looks ahead and the power unit registers its decisions.
 
 On the current RTL, with a driving cell and a load on every port, the target gives every unit positive
 slack: the scheduler +135.9 ps, from ``phc_fe_rq_valid`` to the link of a write queue entry, the read queue
-+60.4 ps, from ``phc_sch_q_col_ok`` to ``phc_sch_q_col_slot``, the write queue +128.3 ps, from
++48.7 ps, from ``phc_sch_q_ins_link`` to the link of an entry, the write queue +28.3 ps, from
 ``phc_sch_q_search_col`` to ``phc_sch_q_search_slot``, the read return path +714.9 ps, the tracker +171.4 ps,
 from ``phc_btt_mrs_ok`` to ``phc_btt_refab_ok``, the front end +632.0 ps, the register file +585.8 ps, the
 power unit +648.6 ps and the refresh engine +86.1 ps, from ``phc_ref_target_q`` to ``phc_ref_req_ba``. The
-queue figures are from the queue budgets measured before the ACT hold for claimed refresh. The budgets in
-the constraint file are measured on the current scheduler, whose hold raises the arrival of
-``phc_sch_q_act_ok`` by about 250 ps and of ``phc_sch_q_claim`` by about 100 ps. Through the batch turn,
+queues are timed with budgets measured on the current scheduler, whose hold of ACTs for claimed refresh
+raises the arrival of ``phc_sch_q_act_ok`` by about 250 ps and of ``phc_sch_q_claim`` by about 100 ps. Through the batch turn,
 from the queues' progress flags to the column enable and on into both queues, at least 280 ps remain in the
 scheduler's run.
 

@@ -79,20 +79,20 @@ Peak is one 512-bit R beat per cycle.
 | figure | target | measured | make target |
 |---|---|---|---|
 | sequential 64-byte reads, per-bank refresh | at least 88% of peak | 100.0% | `make test` (perf_seq_read) |
-| random 64-byte reads | at least 65% of peak | 98.7% | `make test` (perf_rand_read) |
-| per-bank refresh cost on random reads, against refresh off | at most 3% | -0.1%, within the run-to-run spread (98.8% of peak with per-bank refresh, 98.7% with refresh off) | `make test` (perf_refresh_cost) |
+| random 64-byte reads | at least 65% of peak | 98.5% | `make test` (perf_rand_read) |
+| per-bank refresh cost on random reads, against refresh off | at most 3% | -0.5%, within the run-to-run spread (99.2% of peak with per-bank refresh, 98.7% with refresh off) | `make test` (perf_refresh_cost) |
 | p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 65 cycles | `make test` (perf_latency) |
 | the same with all-bank refresh | reported only | 106 cycles | `make test` (perf_latency) |
-| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 212 of 218 runs pass, and the six failures are listed known issues (`ref_close_earliest`, `timing_power_pairs` and `timing_turnaround_pairs` on two seeds each, `withheld_faw_reads_idle_first`); 183 reset-value checks, 202 unit-testbench checks and 193 self-test checks pass | `make test` |
+| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 250 of 252 runs pass, and the two failures are listed known issues (`ref_close_earliest` seed 219 and `withheld_faw_reads_idle_first` seed 953, each failing only its own stimulus check with its listed message); 183 reset-value checks, 266 unit-testbench checks and 193 self-test checks pass | `make test` |
 | refresh engine proofs with the grant taken from the bus a cycle after the pick and the tracker a cycle behind: debt bound, forced-close progress, claim implies a permitted REF, the request shown in a grant cycle is the one picked, close requested with the force for a bank open in the cycle before, no claim during the exit phase after reset release and SRX, per mode | proved | all pass, k-induction at depth 8; the request-hold property allows the withdrawal of an opportunistic request on a queued bank | `make formal` |
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
 | scheduler queue proofs at DEPTH 4: age order, nothing lost or duplicated, a linked entry after its write | proved | all pass, k-induction at depth 2 | `make formal` |
-| line and branch coverage of `rtl/`, over Verilator's coverage points (1,252 line and 423 branch points) | 90% each | 99.1% line, 98.3% branch | `make coverage` |
+| line and branch coverage of `rtl/`, over Verilator's coverage points (1,265 line and 424 branch points) | 90% each | 99.1% line, 98.3% branch | `make coverage` |
 | cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 289 of 300 hit, 11 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | +573.5 ps; the worst path of the clock group is +855.4 ps, from the scheduler's row bus valid to its empty flag, and the ACT row-hit broadcast +1,155.3 ps | `make synth` |
-| worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | every unit positive on the current RTL with a driving cell and load on every port: scheduler +135.9 ps, read queue +60.4, write queue +128.3 (queue budgets measured before the ACT hold for claimed refresh), read return path +714.9, tracker +171.4, front end +632.0, register file +585.8, power unit +648.6, refresh engine +86.1. The target exits 1 because it also fails on every path from an input port to an output port without a flop, and 29 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
+| worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | every unit positive on the current RTL with a driving cell and load on every port: scheduler +135.9 ps, read queue +48.7, write queue +28.3, read return path +714.9, tracker +171.4, front end +632.0, register file +585.8, power unit +648.6, refresh engine +86.1. The target exits 1 because it also fails on every path from an input port to an output port without a flop, and 29 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
 | cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 282,128 and 23,514 | `make synth` |
 | flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,300, on the RTL before the unit boundaries were registered (not run since) | `make flops` |
 | synthesized netlist, one top-level test | passes | not run on the netlist of the current RTL; last passed (`smoke` seed 1, 11 checks, 67,107 cycles) on the netlist of the RTL before the forced-close change, the queues' new pick and the registered unit boundaries | `make gate-sim` |
