@@ -98,14 +98,14 @@ Peak is one 512-bit R beat per cycle.
 | synthesized netlist, one top-level test | passes | not run on the netlist of the current RTL; last passed (`smoke` seed 1, 11 checks, 67,107 cycles) on the netlist of the RTL before the forced-close change, the queues' new pick and the registered unit boundaries | `make gate-sim` |
 | synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (145 s), on the netlist of the current RTL | `make gate-x` |
 
-Wall time in seconds of each `make ci` stage of the current tree with 218 test runs, from `.ci/run` in a
-fresh clone with an empty HOME (Verification plan, Regression run). The first five stages run side by side,
-so the total is less than their sum. CI aims at 30 minutes on eight cores and must stay within 80 on two.
+Wall time in seconds of each `make ci` stage, from `.ci/run` in a fresh clone with an empty HOME (Verification
+plan, Regression run). The first five stages run side by side, so the total is less than their sum. CI aims
+at 30 minutes on eight cores and must stay within 80 on two.
 
-| cores | lint | elab | formal | mutant-base | test | coverage | mutants | total |
-|---|---|---|---|---|---|---|---|---|
-| 8, beside a two-core synthesis, a layout paused | 86 | 51 | 153 | 346 | 857 | 13 | 679 | 1,549 (25.8 minutes) |
-| 2, pinned with `taskset`, beside a synthesis and a layout on the other six | 117 | 86 | 552 | 1,112 | 2,395 | 12 | 1,236 | 3,643 (60.7 minutes) |
+| tree | cores | lint | elab | formal | mutant-base | test | coverage | mutants | total |
+|---|---|---|---|---|---|---|---|---|---|
+| current, 252 test runs | 8, beside two layouts of three threads each | 141 | 62 | 217 | 504 | 910 | 7 | 463 | 1,380 (23.0 minutes) |
+| earlier, 218 test runs | 2, pinned with `taskset`, beside a synthesis and a layout on the other six | 117 | 86 | 552 | 1,112 | 2,395 | 12 | 1,236 | 3,643 (60.7 minutes) |
 
 ### Layout
 
@@ -130,7 +130,7 @@ Each line is a missed target, a weakness or an item not yet built, with its reas
 while layout is incomplete.
 
 - Layout (`make pnr`) is incomplete. No unit has been laid out on the RTL with registered unit boundaries or under the port budgets that add up between units, so every row of the layout table is from older RTL and constraints. The read return path, with a write-mask flop per lane and a wider die whose ports sit four tracks apart on the top and bottom edges, passed global routing for the first time, but its detailed routing was stopped twice by the machine's memory limit, at 30% of the first pass with 2,613 violations (14 GB) and, restarted from global routing, at 80% of the first pass with 7,825 violations (17.3 GB). The front end's run with one clock leaf buffer per RAM macro was stopped by hand in global routing at 30% utilization, where the overflow did not resolve. At 25% utilization with the write data buffer macros placed by hand in facing pairs it passes every criterion (+505.4 ps setup at the slow corner, +4.2 ps hold at the fast corner, no routing violation), on the RTL without the registered port valid and under the old port budgets. Both runs used the RTL and constraints from before the registered unit boundaries. On the RTL before the queues' new pick, the write queue routed with no violation but missed setup by 39.7 ps, and the read queue had -465.3 ps after clock tree synthesis and was stopped in global routing. (Synthesis and layout, Layout runs).
-- `.ci/run` on the current tree was measured on eight cores beside a two-core synthesis (25.8 minutes) and pinned to two cores beside work on the other six (60.7 minutes), not on an idle machine.
+- `.ci/run` on the current tree was measured on eight cores beside two layouts (23.0 minutes), not on an idle machine, and not pinned to two cores. The two-core figure (60.7 minutes) is of an earlier tree with 218 test runs, and the current tree adds 34 short runs.
 - Hold repair adds many buffers, because the 50 ps clock uncertainty applies to hold as well (Synthesis and layout, Layout runs).
 - The design had 23,300 flops (`make flops`, RTL before the registered unit boundaries, which add about 60 per tracker and a few in the scheduler and power unit) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
 - The wait bound past the age cap (Interface specification, Wait bound) is asserted in every test but not proved (Verification plan, Known weaknesses).
