@@ -128,8 +128,7 @@ Synthesis
 counts and times the netlist at the slow corner with zero wire load after fanout buffering
 (``syn/asap7/timing.tcl``). The netlist it leaves in ``build/synth`` is the one the gate-level checks run.
 
-The last run, on the current RTL with its registered unit boundaries, gave the cells and flops of each unit
-below. The two schedulers are three quarters of the cells.
+The last run, on the current RTL, gave the cells and flops of each unit below. The two schedulers are three quarters of the cells.
 
 .. list-table::
    :header-rows: 1
@@ -139,14 +138,14 @@ below. The two schedulers are three quarters of the cells.
      - Cells
      - Flops
    * - scheduler (both)
-     - 206,232
+     - 205,429
      - 10,966
    * - read return path
-     - 29,386
+     - 29,680
      - 5,284
    * - tracker (both)
-     - 22,320
-     - 3,980
+     - 22,362
+     - 3,986
    * - register file
      - 8,565
      - 1,394
@@ -160,11 +159,12 @@ below. The two schedulers are three quarters of the cells.
      - 2,795
      - 252
 
-The worst slack of every path group is +573.5 ps, as on the RTL before the registered boundaries, and the
-worst path between flops, +855.4 ps, runs from the scheduler's row bus valid to its empty flag. The ACT
-row-hit broadcast from the row bus registers into the queue flags has +1,155.3 ps, and the bus registers
-into the tracker's readiness +2,168.6 ps, against +746.1 ps into the tracker's precharge readiness
-before the registered boundaries. The whole design has 282,128 cells and 23,514 flops.
+The worst slack is +186.2 ps, from the row bus bank register of a scheduler to the older-hit flags of its
+read queue, where the update from the bus command meets the hit comparison of every entry. The worst path
+of the scheduler alone, +249.0 ps, runs from a write queue entry's bank to the empty flag. The ACT row-hit
+broadcast from the row bus registers into the queue flags has +525.2 ps, and the bus registers into the
+tracker's readiness +2,215.8 ps. Every other unit keeps more than 1,000 ps. The whole design has 281,661
+cells and 23,520 flops.
 
 Unit timing before layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
