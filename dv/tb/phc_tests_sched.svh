@@ -1948,8 +1948,13 @@
   // on the bus from s + 1, the scheduler's output register lying between.
   function automatic void sched_close_watch();
     logic [15:0] force_now[2];
+`ifndef PHC_GATE
     force_now[0] = u_dut.g_pc[0].phc_ref_force;
     force_now[1] = u_dut.g_pc[1].phc_ref_force;
+`else
+    // the netlist keeps no force of the refresh engines, so the gate-level build logs none
+    force_now = '{16'h0, 16'h0};
+`endif
     for (int pc = 0; pc < 2; pc++) begin
       if (sched_close_log_on && dev_reset_n === 1'b1) begin
         if ((force_now[pc] & ~sched_force_past[pc]) != '0)
