@@ -72,6 +72,14 @@ export CORE_AREA = 1.08 1.08 208.92 150.92
 export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks -exclude left:* -exclude right:*
 endif
 
+# Every table and configuration bit of the register file and the power unit leaves through an output flop
+# that must hold it 275 ps past the edge at the fast corner, so hold repair adds about three delay cells per
+# bit. The buffer limit and the die make room for them.
+ifneq ($(filter phc_regs phc_fpu,$(PHC_UNIT)),)
+export CORE_UTILIZATION = 30
+export PHC_HOLD_BUFFER_PERCENT = 100
+endif
+
 # two router spacing violations in the tracker's runs sat between the clock pin and pins on the next track,
 # and its ports fill a small part of its edges
 ifeq ($(PHC_UNIT),phc_btt)
