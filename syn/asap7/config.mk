@@ -64,11 +64,13 @@ endif
 # the macro placer left pin edges 4 um from the next macro, so the macros are placed by hand, ports off their edges
 ifeq ($(PHC_UNIT),phc_rrp)
 export MACRO_PLACEMENT_TCL = $(PHC_ROOT)/syn/asap7/rrp_macros.tcl
-# The 1,100 ports go on the top and bottom edges only, where they crowded a square die. The die is wider
-# than the utilization would make it, so that its ports sit four tracks apart.
+# The 1,100 ports go on the top and bottom edges only, four tracks apart, which fills 62% of their slots.
+# Detailed routing keeps the routing grid of every worker of a batch until the batch ends, so its memory
+# grows with the die area, and a 210 um by 152 um die ran out of the machine's memory a quarter into the
+# first pass. The die is only as large as the macro columns, their channels and the ports need.
 export CORE_UTILIZATION :=
-export DIE_AREA = 0 0 210 152
-export CORE_AREA = 1.08 1.08 208.92 150.92
+export DIE_AREA = 0 0 170 124
+export CORE_AREA = 1.08 1.08 168.92 122.92
 export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks -exclude left:* -exclude right:*
 endif
 
