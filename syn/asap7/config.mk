@@ -33,6 +33,9 @@ export HOLD_SLACK_MARGIN = 10
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PHC_ROOT)/syn/asap7/cts_repair.tcl
 export PHC_HOLD_BUFFER_PERCENT = 60
+# the repair after global routing sees the same extra hold margin at the outputs as the one above
+export PRE_GLOBAL_ROUTE_TCL = $(PHC_ROOT)/syn/asap7/output_hold_raise.tcl
+export POST_GLOBAL_ROUTE_TCL = $(PHC_ROOT)/syn/asap7/output_hold_restore.tcl
 
 ifeq ($(PHC_UNIT),phc_top)
 export SYNTH_HIERARCHICAL = 1

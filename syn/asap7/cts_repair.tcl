@@ -5,16 +5,14 @@
 # many cells and stays within its buffer count.
 set hold_cells [get_lib_cells */HB4xp67_ASAP7_75t_R]
 unset_dont_use $hold_cells
+repair_timing -setup -setup_margin 0 -repair_tns 100 -verbose
 
-# An output is held against the ideal edge of the virtual clock, but the unit's own clock tree and cells
-# come out 10 to 15% faster with routed parasitics than with the estimates of this step, so an output
-# repaired to the bare margin loses 30 to 45 ps by sign-off. Outputs are therefore repaired against 50 ps
-# more hold uncertainty of the virtual clock, which then goes back to the constraint file's 50 ps.
-set vclk_hold_uncertainty 50
-set_clock_uncertainty -hold [expr {$vclk_hold_uncertainty + 50}] [get_clocks vclk]
-repair_timing -setup_margin 0 -hold_margin $::env(HOLD_SLACK_MARGIN) -repair_tns 100 \
+# The delay cells are slow at the slow corner, and an input path padded at this step's estimates lost
+# 17 ps of setup by global routing, so the hold repair keeps 30 ps of setup slack on every path it pads.
+source $::env(PHC_ROOT)/syn/asap7/output_hold_raise.tcl
+repair_timing -hold -setup_margin 30 -hold_margin $::env(HOLD_SLACK_MARGIN) \
   -max_buffer_percent $::env(PHC_HOLD_BUFFER_PERCENT) -verbose
-set_clock_uncertainty -hold $vclk_hold_uncertainty [get_clocks vclk]
+source $::env(PHC_ROOT)/syn/asap7/output_hold_restore.tcl
 
 set_dont_use $hold_cells
 detailed_placement
