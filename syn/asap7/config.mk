@@ -89,6 +89,10 @@ endif
 # and its ports fill a small part of its edges
 ifeq ($(PHC_UNIT),phc_btt)
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+# The tracker's outputs have 350 ps at the slow corner, which the clock tree (172 ps), the flop with
+# asynchronous reset and its output inverter (143 ps) and a port buffer (41 ps) exceeded, so the outputs
+# drive their ports from the inverter, sized for the port load.
+export BUFFER_PORTS_ARGS = -inputs
 endif
 
 # a queue is laid out as a block for the scheduler, whose power grid and routing use M6 and up
