@@ -33,6 +33,9 @@ export HOLD_SLACK_MARGIN = 10
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PHC_ROOT)/syn/asap7/cts_repair.tcl
 export PHC_HOLD_BUFFER_PERCENT = 60
+# the repair after global routing sees the same extra hold margin at the outputs as the one above
+export PRE_GLOBAL_ROUTE_TCL = $(PHC_ROOT)/syn/asap7/output_hold_raise.tcl
+export POST_GLOBAL_ROUTE_TCL = $(PHC_ROOT)/syn/asap7/output_hold_restore.tcl
 
 ifeq ($(PHC_UNIT),phc_top)
 export SYNTH_HIERARCHICAL = 1
@@ -64,18 +67,32 @@ endif
 # the macro placer left pin edges 4 um from the next macro, so the macros are placed by hand, ports off their edges
 ifeq ($(PHC_UNIT),phc_rrp)
 export MACRO_PLACEMENT_TCL = $(PHC_ROOT)/syn/asap7/rrp_macros.tcl
-# The 1,100 ports go on the top and bottom edges only, where they crowded a square die. The die is wider
-# than the utilization would make it, so that its ports sit four tracks apart.
+# The 1,100 ports go on the top and bottom edges only, four tracks apart, which fills 62% of their slots.
+# Detailed routing keeps the routing grid of every worker of a batch until the batch ends, so its memory
+# grows with the die area, and a 210 um by 152 um die ran out of the machine's memory a quarter into the
+# first pass. The die is only as large as the macro columns, their channels and the ports need.
 export CORE_UTILIZATION :=
-export DIE_AREA = 0 0 210 152
-export CORE_AREA = 1.08 1.08 208.92 150.92
+export DIE_AREA = 0 0 170 124
+export CORE_AREA = 1.08 1.08 168.92 122.92
 export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks -exclude left:* -exclude right:*
+endif
+
+# Every table and configuration bit of the register file and the power unit leaves through an output flop
+# that must hold it 275 ps past the edge at the fast corner, so hold repair adds about three delay cells per
+# bit. The buffer limit and the die make room for them.
+ifneq ($(filter phc_regs phc_fpu,$(PHC_UNIT)),)
+export CORE_UTILIZATION = 30
+export PHC_HOLD_BUFFER_PERCENT = 100
 endif
 
 # two router spacing violations in the tracker's runs sat between the clock pin and pins on the next track,
 # and its ports fill a small part of its edges
 ifeq ($(PHC_UNIT),phc_btt)
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+# The tracker's outputs have 350 ps at the slow corner, which the clock tree (172 ps), the flop with
+# asynchronous reset and its output inverter (143 ps) and a port buffer (41 ps) exceeded, so the outputs
+# drive their ports from the inverter, sized for the port load.
+export BUFFER_PORTS_ARGS = -inputs
 endif
 
 # a queue is laid out as a block for the scheduler, whose power grid and routing use M6 and up
