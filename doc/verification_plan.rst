@@ -928,6 +928,11 @@ its bound. The starvation tests keep their own limit (``starve_bound``), the for
 the older units of the other queue were counted as row misses, which is stricter than the bound and which
 they meet.
 
+The refresh proofs' harness takes a claimed bank as closed from the cycle the tracker shows it closed.
+After an RDA or WRA the bank's internal precharge is still pending then, so its REF comes later than the
+harness allows, and the proofs do not cover a claim whose last hit auto-precharges. Such claims are checked
+only in simulation, by the claim checker and the debt checks.
+
 The device reset hold has no upper limit in the specification, so the device model checks only the earliest
 release (Initialization hold).
 
