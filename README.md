@@ -104,34 +104,36 @@ at 30 minutes on eight cores and must stay within 80 on two.
 
 | tree | cores | lint | elab | formal | mutant-base | test | coverage | mutants | total |
 |---|---|---|---|---|---|---|---|---|---|
-| current, 252 test runs | 8, beside two layouts of three threads each | 141 | 62 | 217 | 504 | 910 | 7 | 463 | 1,380 (23.0 minutes) |
+| current, 252 test runs | 8, beside one layout of three threads | 61 | 29 | 84 | 266 | 616 | 7 | 412 | 1,035 (17.3 minutes) |
 | earlier, 218 test runs | 2, pinned with `taskset`, beside a synthesis and a layout on the other six | 117 | 86 | 552 | 1,112 | 2,395 | 12 | 1,236 | 3,643 (60.7 minutes) |
 
 ### Layout
 
-Every unit is laid out on its own at 3.0 ns. Every row below is from RTL and constraints before the unit boundaries were registered. Synthesis and layout describes the synthesis, layout and
-gate-level runs, with the corners and columns of this table (Layout) and the state of each run (Layout runs).
+Every unit is laid out on its own at 3.0 ns with the port budgets between units (Synthesis and layout,
+Layout and Layout runs). The front end, read return path, register file, power unit and refresh engine have
+the same RTL as the current tree. Each row is a unit's last run, and a unit that missed twice is listed with
+the figures of both runs in the known issues.
 
 | unit | top module | cells | flops | area (um^2) | utilization | setup WC (ps) | hold BC (ps) | routing DRC | make target |
 |---|---|---|---|---|---|---|---|---|---|
-| front end | `phc_fe` | 20,727 | 1,056 | 5,956.9 | 22.1% | +505.4 | +4.2 | 0 | `make pnr PHC_UNIT=phc_fe` |
-| refresh engine (one) | `phc_ref` | 1,930 | 126 | 200.3 | 47.2% | +1048.7 | +6.8 | 0 | `make pnr PHC_UNIT=phc_ref` |
-| frequency and power unit | `phc_fpu` | 7,459 | 525 | 734.3 | 56.6% | +785.1 | +7.3 | 0 | `make pnr PHC_UNIT=phc_fpu` |
-| register file | `phc_regs` | 12,672 | 1,394 | 1416.3 | 49.8% | +237.3 | +5.8 | 0 | `make pnr PHC_UNIT=phc_regs` |
-| bank and timing tracker (one) | `phc_btt` | 14,536 | 1,936 | 1819.7 | 45.8% | +1196.9 | +4.3 | 0 | `make pnr PHC_UNIT=phc_btt` |
-| read return path | `phc_rrp` | not finished | | | | | | | `make pnr PHC_UNIT=phc_rrp` |
-| scheduler write queue, RTL before the new pick | `phc_sch_wq` | 27,350 | 1,597 | 3209.4 | 36.5% | -39.7 (miss) | +8.6 | 0 | `make pnr PHC_UNIT=phc_sch_wq` |
-| scheduler read queue, RTL before the new pick | `phc_sch_rq` | stopped in global routing, -465.3 ps after clock tree synthesis | | | | | | | `make pnr PHC_UNIT=phc_sch_rq` |
-| scheduler (one), queues as macros | `phc_sch` | not run | | | | | | | `make pnr PHC_UNIT=phc_sch` |
+| front end | `phc_fe` | 18,707 | 1,057 | 5,874.2 | 21.8% | -29.0 (miss) | +3.1 | 0 | `make pnr PHC_UNIT=phc_fe` |
+| refresh engine (one) | `phc_ref` | 2,188 | 126 | 223.6 | 54.2% | +34.1 | +5.6 | 0 | `make pnr PHC_UNIT=phc_ref` |
+| frequency and power unit | `phc_fpu` | 9,662 | 556 | 989.5 | 54.3% | +122.4 | -10.1 (miss) | 0 | `make pnr PHC_UNIT=phc_fpu` |
+| register file | `phc_regs` | 15,090 | 1,394 | 1,679.9 | 44.2% | +114.9 | -18.0 (miss) | 0 | `make pnr PHC_UNIT=phc_regs` |
+| bank and timing tracker (one) | `phc_btt` | 14,974 | 1,993 | 1,903.2 | 47.1% | +8.6 | +4.9 | 0 | `make pnr PHC_UNIT=phc_btt` |
+| read return path | `phc_rrp` | 41,255 | 5,281 | 8,992.5 | 44.0% | +265.7 | -21.1 (miss) | 0 | `make pnr PHC_UNIT=phc_rrp` |
+| scheduler write queue | `phc_sch_wq` | in detailed routing when these figures were taken | | | | | | | `make pnr PHC_UNIT=phc_sch_wq` |
+| scheduler read queue | `phc_sch_rq` | stopped in global routing, which did not converge at 35% utilization, with -85.8 ps of setup after clock tree synthesis | | | | | | | `make pnr PHC_UNIT=phc_sch_rq` |
+| scheduler (one), queues as macros | `phc_sch` | not run, because no read queue abstract exists | | | | | | | `make pnr PHC_UNIT=phc_sch` |
 
 ## Known issues
 
 Each line is a missed target, a weakness or an item not yet built, with its reason. No release is declared
 while layout is incomplete.
 
-- Layout (`make pnr`) is incomplete. No unit has been laid out on the RTL with registered unit boundaries or under the port budgets that add up between units, so every row of the layout table is from older RTL and constraints. The read return path, with a write-mask flop per lane and a wider die whose ports sit four tracks apart on the top and bottom edges, passed global routing for the first time, but its detailed routing was stopped twice by the machine's memory limit, at 30% of the first pass with 2,613 violations (14 GB) and, restarted from global routing, at 80% of the first pass with 7,825 violations (17.3 GB). The front end's run with one clock leaf buffer per RAM macro was stopped by hand in global routing at 30% utilization, where the overflow did not resolve. At 25% utilization with the write data buffer macros placed by hand in facing pairs it passes every criterion (+505.4 ps setup at the slow corner, +4.2 ps hold at the fast corner, no routing violation), on the RTL without the registered port valid and under the old port budgets. Both runs used the RTL and constraints from before the registered unit boundaries. On the RTL before the queues' new pick, the write queue routed with no violation but missed setup by 39.7 ps, and the read queue had -465.3 ps after clock tree synthesis and was stopped in global routing. (Synthesis and layout, Layout runs).
-- `.ci/run` on the current tree was measured on eight cores beside two layouts (23.0 minutes), not on an idle machine, and not pinned to two cores. The two-core figure (60.7 minutes) is of an earlier tree with 218 test runs, and the current tree adds 34 short runs.
-- Hold repair adds many buffers, because the 50 ps clock uncertainty applies to hold as well (Synthesis and layout, Layout runs).
+- Layout (`make pnr`) is incomplete (Synthesis and layout, Layout runs). The refresh engine and the tracker pass every criterion on the current RTL and constraints. Four units missed in both of their runs: the front end (+206.3 ps setup and -33.1 ps hold at 136 outputs, then -29.0 ps setup on one input path padded for hold and +3.1 ps hold), the read return path (stopped by the memory limit in detailed routing on a 210 by 152 um die, then +265.7 ps setup and -21.1 ps hold at 7 outputs on a 170 by 124 um die), the register file (stopped in clock tree synthesis at the hold buffer limit, then -18.0 ps hold at 423 outputs) and the power unit (stopped likewise, then -10.1 ps hold at 69 outputs). Every output miss of a second run came from routed parasitics taking 30 to 35 ps from outputs repaired to the bare hold margin. The configuration now repairs outputs with 50 ps to spare after clock tree synthesis and after global routing and keeps 80 ps of setup where it pads, but was not run again on these four units. The read queue's run was stopped in global routing, whose overflow on M2 to M5 did not resolve at 35% utilization, with -85.8 ps of setup after clock tree synthesis at `phc_sch_q_busy_d`, and its detailed routing would need about 20 GB. The write queue's run used the queue budgets from before the ACT hold for claimed refresh. Without a read queue abstract the scheduler has not been laid out.
+- `.ci/run` on the current tree was measured on eight cores beside a layout (17.3 minutes), not on an idle machine, and not pinned to two cores. The two-core figure (60.7 minutes) is of an earlier tree with 218 test runs, and the current tree adds 34 short runs.
+- Hold repair adds many delay cells, because every output of a unit must hold its value 275 ps past the clock edge at the fast corner (150 ps of virtual clock latency, 50 ps of uncertainty and 75 ps of the split's allowance). The register file took 3,322 delay cells after clock tree synthesis, a quarter of its area (Synthesis and layout, Layout runs).
 - The design had 23,300 flops (`make flops`, RTL before the registered unit boundaries, which add about 60 per tracker and a few in the scheduler and power unit) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
 - The wait bound past the age cap (Interface specification, Wait bound) is asserted in every test but not proved (Verification plan, Known weaknesses).
 - The device reset hold is checked only against its earliest release, because the interface specification gives no latest one. The design releases 3 cycles after the earliest, so a change that shortened its hold by up to 3 cycles would pass (Verification plan, Initialization hold).
@@ -160,6 +162,8 @@ while layout is incomplete.
 - The device model reports random PHY values in the first cycle of simulation, before the reset reaches the flops, and the testbench clears that log before the test starts.
 - `ref_close_earliest` (seed 219) fails its own stimulus check in the all-bank phase: 9 of 40 forced closes have their PREA at the column stop, where at least 10 are expected. Every PREA and REF of the test came at the first cycle timing allows and the per-bank phases pass (listed).
 - A read can wait forever under a legal all-bank table whose REFWAIT is below tRCDRD and whose tREFIab is short (tREFIab 36, REFWAIT 1, tRFCab 4, tRCDRD 40, P 2, pull-in 8): every claim force-closes the bank after its ACT and before its column command. No register constraint relates REFWAIT to tRCD. The wait bound grows with every REF, so only the testbench's watchdog stops such a run. The reset tables are far from it.
+- The refresh proofs take a claimed bank as closed once the tracker shows it closed. After an RDA or WRA the bank still has its internal precharge pending, so its REF comes later than the proof assumes, and the proofs do not cover a claim whose last hit auto-precharges (Verification plan, Known weaknesses).
+- Under all-bank refresh in continuous mode with a short interval (tREFIab 32), the first ACT after a REFab can go to a read whose bank a promoted write then precharges, because during a claim the batch turns every cycle and the promoted head has no row priority. In one such run R beats fell by about a sixth. It is not a configuration of the targets.
 - The wait bound past the age cap is loose: the longest wait seen in any run is about 0.43 of its bound (Verification plan, Known weaknesses).
 - The specification requires the PHY to be reset with the block (Interface specification, Reset). A PHY that is not, with a very short INIT.RESET_HOLD written before the grant, could return a beat of a read issued before the reset while a new read is outstanding, and the beat would be taken as that read's data. The design does not detect it.
 - The power unit decides PDE, SRE, SRX and the PREA of a switch from the trackers' readiness, which looks one cycle ahead, and its command reaches the buses two cycles after the decision, so each can follow its first legal cycle by one cycle (Interface specification, Issue of power commands). Its own command sequences (MRS after MRS, PDX after PDE, MR0 after SRX) are spaced exactly.
