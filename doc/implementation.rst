@@ -573,9 +573,17 @@ run, which ``runs.log`` records, and makes ``make pnr`` fail.
 
 Hold is repaired after clock tree synthesis by ``syn/asap7/cts_repair.tcl``, with a 10 ps margin because
 routed parasitics at the fast corner take a few picoseconds. Because the 50 ps uncertainty applies to hold
-as well, nearly every flop-to-flop path needs hold buffers at the fast corner. The repair may add 60% new
-buffers, and 100% in the units with RAM macros, whose clock pins are reached late. The flow repairs hold
-again after global routing.
+as well, nearly every flop-to-flop path needs hold buffers at the fast corner, and every output must hold
+its value 275 ps past the edge. The repair uses the platform's ``HB4xp67`` delay cell, which gives about
+three times the delay of the smallest buffer for 1.4 times its area, and places one only where 80 ps of
+setup slack remain, because the delay cells are slow at the slow corner. It may add 60% new cells, and
+100% in the units with RAM macros, whose clock pins are reached late, and in the register file and the
+power unit, whose every table and configuration bit leaves through an output flop. The unit's own clock
+tree and cells come out 10 to 15% faster with routed parasitics than with the estimates before routing, so
+an output repaired to the bare margin loses 30 to 45 ps by sign-off. The repair after clock tree synthesis
+and the flow's own repair after global routing therefore see 50 ps more hold uncertainty on the virtual
+clock (``syn/asap7/output_hold_raise.tcl``, put back by ``output_hold_restore.tcl``). The tracker's outputs
+drive their ports without a port buffer, because their 350 ps at the slow corner leave no room for one.
 
 Setup slack is taken at the slow corner (WC) and hold slack at the fast corner (BC), after detailed routing
 with extracted parasitics (``syn/asap7/corners.tcl``). Cells are the placed standard cells without fill, tap
@@ -591,143 +599,39 @@ decision is registered.
 Layout runs
 ~~~~~~~~~~~
 
-The refresh engine, the power unit, the register file and the tracker pass every criterion on the current
-RTL and constraints. The tracker's two routing violations of its earlier runs, metal spacing on M5 between
-the clock pin and table-input pins on the neighbouring tracks, are gone with its pins on every other track.
+Every unit got at most two full runs on the current RTL and constraints. The refresh engine's first run,
+under the earlier split in which its outputs held the hold allowance, missed hold by 152.2 ps at every one
+of its 51 outputs. No delay fits an output window that must end 450 ps after the edge at the slow corner and
+not before 275 ps at the fast corner, so the receivers now take that allowance. Its second run passes every
+criterion. The tracker's first run missed setup by 6.3 ps at six outputs, whose path from flop to port had
+the clock tree (172 ps), the flop and its output inverter (143 ps) and a port buffer (41 ps). Without the
+port buffer its second run passes.
 
-The front end passes every criterion in its fifth run. Its earlier runs missed hold at the address pins
-of a write data buffer macro whose clock leaf wire was shared with a second macro, so after routing that
-macro's clock arrived about 200 ps after the flops' instead of the estimated 78 ps (−50.8 ps at the fast
-corner, the best of three runs). The clock tree now gives each macro a leaf buffer of its own where it can,
-and 14 of the 18 macros have one. The other four (columns 3 and 5 of both pseudo-channels) are driven from
-the two branch buffers of the macro tree. The worst hold slack is +4.2 ps, at the write address pins of a
-macro with its own leaf buffer.
+The register file's and the power unit's first runs stopped in clock tree synthesis when hold repair with
+the smallest buffer reached its limit, after 6,890 and 4,059 buffers. Their second runs, with the delay cell
+and room for it (30% utilization), routed with no violation and met setup (+114.9 and +122.4 ps), but 423
+and 69 outputs missed hold after routing, by up to 18.0 and 10.1 ps. They had been repaired to the bare
+margin at the estimates, which routing took 30 to 35 ps from.
 
-The macro placer had faced pin edges of the write data buffer to the backs of other macros 4 µm away, and
-global routing overflowed there, on two edges in the third run at 30% utilization and on about 1,400 after
-25 extra iterations of the fourth run at 25%. The macros are now placed by hand
-(``syn/asap7/fe_macros.tcl``). Column c of both pseudo-channels takes the same write data bits, so the two
-face each other across a 28 µm channel of standard cells. The nine pairs stand in three columns of three in
-the middle of a 190 µm by 146 µm die, about 23 µm from each side edge, and ports may use every edge. Global
-routing of that placement uses 7.1% of the routing resources with no overflow, and detailed routing left
-2,528 violations after its first pass and none after its fifth. A lower routing layer adjustment for the
-units with RAM macros was set in the configuration but never took effect, because the platform's global
-routing script sets its own, so the setting was removed.
+The read return path's first run, on the 210 µm by 152 µm die, was stopped by the memory limit a quarter
+into the first pass of detailed routing at 12.9 GB. The router keeps the routing grid of every worker of a
+batch until the batch ends, so its memory follows the die area rather than the threads. Its second run, on
+a 170 µm by 124 µm die, routed with no violation after seven passes at a peak of 14.5 GB, with +265.7 ps of
+setup, but 7 outputs missed hold by up to 21.1 ps for the same reason as the register file's. Hold repair
+added 6,618 delay cells, most of them on the reorder buffer's write data pins and on the inputs from the
+front end.
 
-The read return path's first run stopped in detailed routing after more than four hours, with about 8,000
-violations left after most of the first iteration. Global routing of the same configuration has no
-overflow on any layer, because the fault is local pin access. Every pin of ``fakeregfile_64x64`` is on its
-west edge on M4, and the macro placer had put 11 of the 16 macros with that edge 4 µm from the back of the
-next macro, where the halos leave no room for cells. A further 260 ports sat on the die edge just behind
-macros. Detailed routing of a window cut from that placement left 1,319 violations after the first pass and
-14 after the fourth, against 657 and 2 for a hand placement. The macros are now placed by hand in four
-columns of four (``syn/asap7/rrp_macros.tcl``), every pin edge facing a 24 µm channel, and no ports go on
-the left and right edges. Global routing of that placement has no overflow and 4.4% less wire. The second
-full run, with the hand placement, left 12,154 violations after the first pass of detailed routing, more
-than the first run, and had not finished when these figures were taken. In that run the write mask of each
-pseudo-channel, one flop driving 512 macro pins across 143 µm, had +9.7 ps of setup slack after global
-routing. Each 64-bit lane of the reorder buffer now has a mask flop of its own, so a mask net drives the 64
-pins of one macro.
+The front end's first run met setup (+206.3 ps) and missed hold by 33.1 ps at 136 outputs. Its second run,
+with the outputs repaired with 50 ps to spare, met hold (+3.1 ps) and missed setup by 29.0 ps on one input
+path, from ``phc_fpu_cfg`` to the read burst generator, which hold repair had padded with 30 ps of setup to
+spare at its estimates. The repair now keeps 80 ps of setup where it pads. These four units are listed as
+misses, and the repair with both margins has not been run on them.
 
-The window probes left out the ports, which crowded the top and bottom edges. The third run therefore has
-a 210 µm by 152 µm die (25.8% utilization) with its ports four tracks apart, which fills half of the 2,174
-slots on those two edges. Global routing had no overflow, with 14.5% of the routing resources used, and
-the worst slack after it was +857.5 ps for setup at the slow corner and +10.0 ps for hold at the fast
-corner. Detailed routing was stopped by the kernel 30% into its first pass, with 2,613 violations, when the
-machine ran out of memory with the run at 14 GB beside other jobs. It has been restarted from the global
-routing result.
-
-The read return path's third run registers the write mask per 64-bit lane, so no net drives the mask pins of
-the whole reorder buffer, and widens the die so that its ports sit four tracks apart on the top and bottom
-edges. It passed global routing in 28 minutes, the first of its runs to reach detailed routing with the
-ports in place, but the machine's memory limit stopped detailed routing at 30% of the first pass (14 GB),
-with 2,613 violations at that point. The front end's run with one clock leaf buffer per RAM macro at 30%
-utilization was stopped by hand in global routing, whose overflow did not resolve. A run at 25% with the
-write data buffer macros placed by hand in facing pairs (``syn/asap7/fe_macros.tcl``) passes every
-criterion: 20,727 cells, 5,956.9 µm² at 22.1% utilization, +505.4 ps setup at the slow corner, +4.2 ps hold
-at the fast corner and no routing violation, in 75 minutes. Both runs use the RTL and constraints from before the unit boundaries were registered.
-
-The write queue's first run, on the RTL before the scheduler's older-hit fix, had 25,171 cells after global
-routing in a 94 µm square die at 37% utilization (3,085 µm²). Its worst setup slack after global routing was
-−20.6 ps at the slow corner, on 26 endpoints. Every failing path runs from the column readiness inputs
-through the age-ordered pick to a pick output (``phc_sch_q_col_ap``, ``phc_sch_q_col_row`` and
-``phc_sch_q_busy_d``). Each port takes 900 ps of the period, so a path from an input to an output has
-1,150 ps inside the queue, and the pick takes about 1,225 ps. In the scheduler the readiness comes from
-tracker registers through two gates, and the pick outputs reach the scheduler's registers through a short
-mux, so ``make synth`` times the same logic with more than 500 ps of slack. The run was stopped in
-its first detailed-routing iteration by the kernel, which ran out of memory with the run at 9 GB beside an
-8.4 GB gate-level build, so it has no routed figures. The read queue's run was stopped by hand after
-synthesis, and the scheduler has not been run, so their timing comes from ``make synth`` only.
-
-The write queue's second run has the scheduler's older-hit fix, which adds the head-issue output, a
-further path from the column readiness inputs through the pick to an output. It had −97.4 ps after clock tree
-synthesis and −27.4 ps on 29 endpoints after global routing. It routed with no violation, and after routing
-the worst setup slack at the slow corner is −39.7 ps, from ``phc_sch_q_col_ok`` to ``phc_sch_q_busy_d``, with
-+8.6 ps of hold slack at the fast corner, 27,350 cells, 1,597 flops and 3,209 µm² at 36.5% utilization.
-Both runs are on the RTL before the search over the entries was moved ahead of the column and row inputs
-(Scheduler, Pick). The read queue's first full run, on that RTL as well, had 51,861 cells after synthesis,
-−61.1 ps at the slow corner after floorplanning and −465.3 ps after clock tree synthesis, whose repair
-made no progress on the same feedthroughs. It was stopped by hand in global routing when the new pick was
-in, so it has no routed figures.
-
-The new pick was timed by running the flow up to floorplanning for both queues on the old and the new RTL,
-with ideal clocks and no wires. The write queue's old RTL lost 182 ps between that point and routing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 12 18 18 18 18
-
-   * - Queue
-     - RTL
-     - Worst setup (ps)
-     - Column input to output (ps)
-     - Row input to output (ps)
-     - Cells
-   * - write
-     - old
-     - +142.1
-     - +142.1
-     - +223.9
-     - 26,286
-   * - write
-     - new
-     - +258.8
-     - +258.8
-     - +361.5
-     - 32,572
-   * - read
-     - old
-     - −61.1
-     - −61.1
-     - +40.7
-     - 51,861
-   * - read
-     - new
-     - +54.3
-     - +120.7
-     - +146.4
-     - 63,628
-
-The new pick costs about a fifth more area and no flop. With the same loss after routing the write queue
-would pass and the read queue would not. Its worst path runs from the bank group of the last column
-(``phc_sch_q_last_bg``) to the auto-precharge flag of the pick. Both queues and then the scheduler are
-being laid out again on the new pick.
-
-The scheduler itself was run up to floorplanning with the write queue's routed abstract and a read-queue
-abstract taken from its floorplan, on the RTL before the new pick. Every path with less than 300 ps runs
-from a scheduler input through a queue's pick to a scheduler output, for example from the refresh
-request type through the column pick to the column command outputs at −392 ps. Such a path crosses
-two port budgets of the scheduler and one pick, so the unit-by-unit constraints leave it about 1,150 ps for
-logic that takes over 1,500 ps, while ``make synth`` times the whole loop with more than 350 ps of slack.
-The insert row-hit flag now compares the column's auto-precharge against the insert bank in each queue,
-which took 210 ps off the longest insert path. Closing the rest in the scheduler's own layout needs a
-registered column and row decision, a cycle on every command that the tracker would have to count in
-flight. That change has not been made.
-
-The refresh engine was laid out again after the forced close moved to the edge of the force mask, and
-still passes every criterion.
-
-Hold repair added 4,927 hold buffers after clock tree synthesis in the front end's fifth run and 12,084 in
-the read return path's third run. In the runs
-on the current RTL it added 127 in the refresh engine (before its last change), 82 in the write queue, 923 in the power unit, 1,202 in the register file and
-3 in the tracker.
+The read queue's run had 67,874 cells on a 147.6 µm square die at 35% utilization. After clock tree
+synthesis nine pick outputs (``phc_sch_q_busy_d``, 250 ps of output budget) missed setup by up to 85.8 ps,
+which repair could not fix, and global routing on M2 to M5, the layers of a queue block, left about 15,000
+congested cells after ten extra iterations. It was stopped there, since its detailed routing would also
+need about 20 GB at the 0.3 to 0.45 MB per cell that this session's routes used. The write queue's run used
+the queue budgets measured before the ACT hold for claimed refresh, which are below the current scheduler's
+arrivals at ``phc_sch_q_act_ok``, ``phc_sch_q_claim`` and several insert and search inputs. Without a routed
+read queue there is no abstract for the scheduler's run.
