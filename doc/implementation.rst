@@ -630,8 +630,8 @@ misses, and the repair with both margins has not been run on them.
 The read queue's run had 67,874 cells on a 147.6 µm square die at 35% utilization. After clock tree
 synthesis nine pick outputs (``phc_sch_q_busy_d``, 250 ps of output budget) missed setup by up to 85.8 ps,
 which repair could not fix, and global routing on M2 to M5, the layers of a queue block, left about 15,000
-congested cells after ten extra iterations. It was stopped there, since its detailed routing would also
-need about 20 GB at the 0.3 to 0.45 MB per cell that this session's routes used. The write queue's run used
+congested routing cells after ten extra iterations. It was stopped there, since its detailed routing would also
+need about 20 GB at the 0.3 to 0.45 MB per cell that the other routed units used. The write queue's run used
 the queue budgets measured before the ACT hold for claimed refresh, which are below the current scheduler's
 arrivals at ``phc_sch_q_act_ok``, ``phc_sch_q_claim`` and several insert and search inputs. Without a routed
 read queue there is no abstract for the scheduler's run.
