@@ -633,5 +633,10 @@ which repair could not fix, and global routing on M2 to M5, the layers of a queu
 congested routing cells after ten extra iterations. It was stopped there, since its detailed routing would also
 need about 20 GB at the 0.3 to 0.45 MB per cell that the other routed units used. The write queue's run used
 the queue budgets measured before the ACT hold for claimed refresh, which are below the current scheduler's
-arrivals at ``phc_sch_q_act_ok``, ``phc_sch_q_claim`` and several insert and search inputs. Without a routed
+arrivals at ``phc_sch_q_act_ok``, ``phc_sch_q_claim`` and several insert and search inputs. It had 35,382
+cells and 1,597 flops in 4,007.9 µm² (37.4%) and routed with no violation, but missed setup by 49.9 ps at
+31 endpoints and hold by 41.2 ps at 13, nearly all on paths from an input through the pick to an output. Such
+a path must take 200 ps at the fast corner for hold and fit the pick's budget at the slow corner, and with
+80 ps of setup kept where it pads, the hold repair placed almost no delay cells in the queue. Closing it
+needs a decision on the queue budgets or the pick, not the configuration. Without a routed
 read queue there is no abstract for the scheduler's run.

@@ -122,7 +122,7 @@ the figures of both runs in the known issues.
 | register file | `phc_regs` | 15,090 | 1,394 | 1,679.9 | 44.2% | +114.9 | -18.0 (miss) | 0 | `make pnr PHC_UNIT=phc_regs` |
 | bank and timing tracker (one) | `phc_btt` | 14,974 | 1,993 | 1,903.2 | 47.1% | +8.6 | +4.9 | 0 | `make pnr PHC_UNIT=phc_btt` |
 | read return path | `phc_rrp` | 41,255 | 5,281 | 8,992.5 | 44.0% | +265.7 | -21.1 (miss) | 0 | `make pnr PHC_UNIT=phc_rrp` |
-| scheduler write queue | `phc_sch_wq` | in detailed routing when these figures were taken | | | | | | | `make pnr PHC_UNIT=phc_sch_wq` |
+| scheduler write queue | `phc_sch_wq` | 35,382 | 1,597 | 4,007.9 | 37.4% | -49.9 (miss) | -41.2 (miss) | 0 | `make pnr PHC_UNIT=phc_sch_wq` |
 | scheduler read queue | `phc_sch_rq` | stopped in global routing, which did not converge at 35% utilization, with -85.8 ps of setup after clock tree synthesis | | | | | | | `make pnr PHC_UNIT=phc_sch_rq` |
 | scheduler (one), queues as macros | `phc_sch` | not run, because no read queue abstract exists | | | | | | | `make pnr PHC_UNIT=phc_sch` |
 
@@ -131,7 +131,7 @@ the figures of both runs in the known issues.
 Each line is a missed target, a weakness or an item not yet built, with its reason. No release is declared
 while layout is incomplete.
 
-- Layout (`make pnr`) is incomplete (Synthesis and layout, Layout runs). The refresh engine and the tracker pass every criterion on the current RTL and constraints. Four units missed in both of their runs: the front end (+206.3 ps setup and -33.1 ps hold at 136 outputs, then -29.0 ps setup on one input path padded for hold and +3.1 ps hold), the read return path (stopped by the memory limit in detailed routing on a 210 by 152 um die, then +265.7 ps setup and -21.1 ps hold at 7 outputs on a 170 by 124 um die), the register file (stopped in clock tree synthesis at the hold buffer limit, then -18.0 ps hold at 423 outputs) and the power unit (stopped likewise, then -10.1 ps hold at 69 outputs). Every output miss of a second run came from routed parasitics taking 30 to 35 ps from outputs repaired to the bare hold margin. The configuration now repairs outputs with 50 ps to spare after clock tree synthesis and after global routing and keeps 80 ps of setup where it pads, but was not run again on these four units. The read queue's run was stopped in global routing, whose overflow on M2 to M5 did not resolve at 35% utilization, with -85.8 ps of setup after clock tree synthesis at `phc_sch_q_busy_d`, and its detailed routing would need about 20 GB. The write queue's run used the queue budgets from before the ACT hold for claimed refresh. Without a read queue abstract the scheduler has not been laid out.
+- Layout (`make pnr`) is incomplete (Synthesis and layout, Layout runs). The refresh engine and the tracker pass every criterion on the current RTL and constraints. Four units missed in both of their runs: the front end (+206.3 ps setup and -33.1 ps hold at 136 outputs, then -29.0 ps setup on one input path padded for hold and +3.1 ps hold), the read return path (stopped by the memory limit in detailed routing on a 210 by 152 um die, then +265.7 ps setup and -21.1 ps hold at 7 outputs on a 170 by 124 um die), the register file (stopped in clock tree synthesis at the hold buffer limit, then -18.0 ps hold at 423 outputs) and the power unit (stopped likewise, then -10.1 ps hold at 69 outputs). Every output miss of a second run came from routed parasitics taking 30 to 35 ps from outputs repaired to the bare hold margin. The configuration now repairs outputs with 50 ps to spare after clock tree synthesis and after global routing and keeps 80 ps of setup where it pads, but was not run again on these four units. The read queue's run was stopped in global routing, whose overflow on M2 to M5 did not resolve at 35% utilization, with -85.8 ps of setup after clock tree synthesis at `phc_sch_q_busy_d`, and its detailed routing would need about 20 GB. The write queue's first run, with the queue budgets from before the ACT hold for claimed refresh, routed with no violation but missed setup by 49.9 ps at 31 endpoints and hold by 41.2 ps at 13, nearly all on paths from an input through the pick to an output, which must take 200 ps at the fast corner and fit the pick's budget at the slow corner. Without a read queue abstract the scheduler has not been laid out.
 - `.ci/run` on the current tree was measured on eight cores beside a layout (17.3 minutes), not on an idle machine, and not pinned to two cores. The two-core figure (60.7 minutes) is of an earlier tree with 218 test runs, and the current tree adds 34 short runs.
 - Hold repair adds many delay cells, because every output of a unit must hold its value 275 ps past the clock edge at the fast corner (150 ps of virtual clock latency, 50 ps of uncertainty and 75 ps of the split's allowance). The register file took 3,322 delay cells after clock tree synthesis, a quarter of its area (Synthesis and layout, Layout runs).
 - The design had 23,300 flops (`make flops`, RTL before the registered unit boundaries, which add about 60 per tracker and a few in the scheduler and power unit) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
