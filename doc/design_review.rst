@@ -463,16 +463,16 @@ recorded here in the same form.
      - medium
      - The receivers of these two splits take their hold allowance (output minimum +75 ps, input minimum
        −225 ps), so the minimum delays still add up to −150 ps.
-     - ``make pnr`` (Synthesis and layout, Layout runs)
-     - see the README's layout table
+     - ``make pnr PHC_UNIT=phc_ref`` and ``PHC_UNIT=phc_btt`` (Synthesis and layout, Layout runs)
+     - both pass; the scheduler, which receives these inputs, has not been laid out
    * - D28
      - The false paths from rst_n and the temperature flag applied to every unit run, where those inputs
        come from synchronizer flops, so no layout timed the release of reset.
      - medium
      - The false paths apply to the synthesis of ``phc_top`` only, and unit runs budget both inputs as unit
        connections, with recovery and removal timed at both corners.
-     - ``make pnr``
-     - see the README's layout table
+     - ``make pnr`` (Synthesis and layout, Layout runs)
+     - timed in every unit run; the refresh engine and the tracker pass, the other units are listed misses
 
 Registered unit boundaries
 --------------------------
@@ -542,7 +542,7 @@ plan alone.
        allowance, and the tracker's readiness has its own split that gives the pick its time.
      - ``make synth-units`` (every unit timed alone before layout, figures in Synthesis and layout); the
        constraint file states each split
-     - every unit positive before layout; no layout yet
+     - every unit positive before layout; laid out: the refresh engine and the tracker pass, four units missed twice, the queues missed and the scheduler was not run
    * - 18
      - With tRCD of 2 the registered second-hit summary is stale at the first column after an ACT, so that
        column auto-precharges although more hits to the row are queued.
