@@ -95,8 +95,8 @@ Peak is one 512-bit R beat per cycle.
 | worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | every unit positive on the current RTL with a driving cell and load on every port: scheduler +135.9 ps, read queue +48.7, write queue +28.3, read return path +714.9, tracker +171.4, front end +632.0, register file +585.8, power unit +648.6, refresh engine +86.1. The target exits 1 because it also fails on every path from an input port to an output port without a flop, and 29 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
 | cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 281,661 and 23,520 | `make synth` |
 | flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,300, on the RTL before the unit boundaries were registered (not run since) | `make flops` |
-| synthesized netlist, one top-level test | passes | not run on the netlist of the current RTL; last passed (`smoke` seed 1, 11 checks, 67,107 cycles) on the netlist of the RTL before the forced-close change, the queues' new pick and the registered unit boundaries | `make gate-sim` |
-| synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (145 s), on the netlist of the current RTL | `make gate-x` |
+| synthesized netlist, one top-level test | passes | passes on the netlist of the current RTL (`smoke` seed 1, 11 checks, 67,108 cycles) | `make gate-sim` |
+| synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (135 s), on the netlist of the current RTL | `make gate-x` |
 
 Wall time in seconds of each `make ci` stage, from `.ci/run` in a fresh clone with an empty HOME (Verification
 plan, Regression run). The first five stages run side by side, so the total is less than their sum. CI aims
