@@ -729,9 +729,9 @@ more, neither counts as having entered first.
 Wait bound
 ~~~~~~~~~~
 
-The wait of the oldest read past the age cap runs from the first cycle its age is at least SCH_AGE.CAP to
-the cycle of its column command, and likewise for the oldest write. Every cycle is counted. With every
-value from the active table and configuration, the terms are:
+The wait of a unit past the age cap starts in the first cycle in which it is the oldest of its queue and
+its age is at least SCH_AGE.CAP, and ends in the cycle of its column command. Every cycle is counted.
+With every value taken from the active table and configuration, the terms are:
 
 .. list-table::
    :header-rows: 1
@@ -741,10 +741,20 @@ value from the active table and configuration, the terms are:
      - Value
    * - close
      - max(tRAS, tRTP, WL + 2 + tWR)
+   * - open
+     - max(tRP, tRC) + max(tRRD_L, tRRD_S, tFAW)
+   * - col
+     - max(tCCD_L, tCCD_S)
+   * - turn
+     - tRTW + WL + 2 + max(tWTR_L, tWTR_S)
    * - miss_RD
-     - close + max(tRP, tRC) + max(tRRD_L, tFAW) + tRCDRD
+     - close + open + tRCDRD
    * - miss_WR
-     - close + max(tRP, tRC) + max(tRRD_L, tFAW) + tRCDWR
+     - close + open + tRCDWR
+   * - older
+     - miss_RD + miss_WR + turn + 3 × col + 2 × max(0, RL − 59)
+   * - reopen
+     - open + max(tRCDRD, tRCDWR) + 2 × col
    * - claim
      - REFWAIT + close + max(tRP, 2) + max(tRREFD, tRRD_S) + 1 + tRFCab in all-bank mode, tRFCpb
        otherwise
@@ -755,46 +765,95 @@ value from the active table and configuration, the terms are:
 
 The waits are at most
 
-* read: (MIN_BATCH + 1) × (miss_RD + miss_WR) + tRTW + WL + 2 + tWTR_L + 32 × (tCCD_L + tCCD_S) +
-  miss_RD + exit + 5 + return + n × claim,
-* write: (MIN_BATCH + 1) × (miss_RD + miss_WR) + tRTW + WL + 2 + tWTR_L + 64 × (tCCD_L + tCCD_S) +
-  miss_WR + exit + 5 + return + n × claim,
+* read: (MIN_BATCH + 1) × (miss_RD + miss_WR + 2 × col) + turn + k × older + miss_RD + 2 × col + exit +
+  5 + return + n × (claim + reopen) + g,
+* write: (MIN_BATCH + 1) × (miss_RD + miss_WR + 2 × col) + turn + k × older + miss_WR + 2 × col + exit +
+  5 + return + n × (claim + reopen) + g.
 
-where n is the number of REFab and REFpb commands issued during the wait plus two, one for a refresh
-running at its start and one for a claim still running at its end. For a read that is linked to a queued
-write when its wait starts, 32 × miss_WR takes the place of 32 × (tCCD_L + tCCD_S). The bound holds for
-every MIN_BATCH from 0 to 63 and for all traffic.
+Three counts are taken from the wait itself:
 
-The terms are, in order: the rest of a batch of its own queue and one batch of the other queue, each of at
-most MIN_BATCH + 1 column commands with one row miss per column, both turnarounds, the units of the other
-queue that the unit waits on, the unit's own row miss, one power-down exit, five cycles of registered
-decisions, the waits for room in the issued-read FIFO, and each refresh with its claim and forced close. In
-continuous mode several refreshes can follow each other during one wait.
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
 
-The derivation is given for a read and holds for a write with the queues exchanged. If a read batch is
-current when the wait starts, the read takes its column command in that batch, or the batch turns after
-at most max(MIN_BATCH, 1) column commands. The batch turns before the read only if it has already issued a
-promoted read, in which case the read, being promoted, issues after one row miss unless the batch turns
-first, or if the read waits on writes, in which case nothing holds the batch past MIN_BATCH. The write
-batch that follows turns back once it has MIN_BATCH column commands, its own first promoted write has
-issued and the read no longer waits on writes. That is at most MIN_BATCH + 1 column commands plus the
-writes that the read waits on, which are the row hits to its bank that entered before it (at most one
-write queue, each after at most one younger write in another bank group), or for a linked read the linked
-write and the writes queued ahead of it (at most one write queue, each one row miss, because every write
-head past the cap is promoted in turn while the batch is kept). New writes enter after the read and add
-to neither. The read batch after it holds the read until its column command, because in a read batch no
-write row is activated while the read needs a row command, so the read cannot come to wait on writes
-again. The read therefore sees at most one write batch. A refresh claim and a hold of the power unit end
-without any column command of the batch, and the turns at once remain, so a held batch never waits for
-the units that the promoted unit itself waits on. Two promoted units never wait on each other's queue,
-because each waits only for units that entered before it.
+   * - Count
+     - Value
+   * - k
+     - The units of the other queue that are queued to the unit's bank and entered before it, counted in
+       the cycle before its wait starts. For a read that is linked to a queued write, every queued write
+       that entered before it, in any bank. So k is at most 64 for a write and 32 for a read.
+   * - n
+     - The REFab and REFpb commands issued during the wait, plus two. One covers a refresh running at its
+       start and one a claim still running at its end.
+   * - g
+     - The sum of the distances from each column command issued during the wait to the column command
+       before it, taken only where both are reads or both are writes, both go to the same bank group and
+       they are fewer than tCCD_S cycles apart. Same-group column commands are at least tCCD_L apart, so
+       g is zero when tCCD_S is at most tCCD_L.
+
+The bound holds for every MIN_BATCH from 0 to 63 and for all traffic. The derivation is given for a read
+and holds for a write with the queues exchanged.
+
+Each column command that the bound counts is allowed a row miss and a column spacing, measured from the
+column command before it on the bus. Every command that can hold it back is on the bus by then, so its
+row is ready within miss_RD or miss_WR, and tCCD_L after a column command of its own bank group or
+tCCD_S after one of another group runs out within col. Where the direction changes, turn is added for
+tRTW or WL + 2 + tWTR. The first column command after a turnaround is counted in the batch that it opens,
+so it already has its spacing.
+
+If a read batch is current when the wait starts, the read takes its column command in that batch, or the
+batch turns after at most max(MIN_BATCH, 1) column commands. The batch turns before the read only if it
+has already issued a promoted read, in which case the read, being promoted, issues after one row miss
+unless the batch turns first, or if the read waits on writes, in which case nothing holds the batch past
+MIN_BATCH. A write batch turns back once it has MIN_BATCH column commands, its own first promoted write
+has issued and the read no longer waits on writes. Without writes in k that is one batch of at most
+MIN_BATCH + 1 column commands, and the read batch after it holds the read until its column command. The
+two batches give the first term and one turn in each direction.
+
+Once the read's row is open and tRCDRD has passed, no younger read of its own bank group goes first,
+because it waits for the same spacing and the read is older. Younger reads of other bank groups can go
+while the read still waits for tCCD_L after the last read of its own group. The read follows the last of
+them after tCCD_S, as the oldest unit in a bank group other than that of the last column command, so its
+column command comes at most tCCD_L + tCCD_S after its row is ready, and within miss_RD + 2 × col in all.
+When tCCD_S exceeds tCCD_L, younger row hits of one other bank group can follow each other at tCCD_L, and
+each of them restarts the tCCD_S that the read needs, for as long as such hits arrive. Each of these
+column commands follows the one before it in the same bank group by fewer than tCCD_S cycles, so the
+delay they add is at most g. The same holds for every promoted write that the read waits on.
+
+The read waits on writes only through the writes counted in k, and new writes enter after it and never join
+them. Each write in k costs at most the term older. The oldest write entered before the read, which is the
+oldest read, so that write is past the cap and its precharge waits for no read. Every write in k therefore
+issues as the promoted head, or earlier as a row hit, after one row miss of its own and two column spacings,
+as the read does. Such a write can also close the read's row after the read's own ACT. The read, promoted in
+its batch, opens its row, and if a write in k hits that row the read waits on writes again. Its batch then
+turns after MIN_BATCH column commands unless the read has issued first, and because the read takes the first
+column command that its timing allows, these column commands come before its tRCDRD and one column spacing
+have passed. The promoted write head then closes the row for its own row miss. Each write in k thus adds its
+own row miss, the reopening of the read's row, both turnarounds and three column spacings. A write batch
+stays current while the read waits on a write in k. Once a write in k has issued in it, its other column
+commands go while the next write in k makes its row miss, and after the last write in k they are the batch
+counted in the first term. For a read linked to a queued write, the read batch turns at once until the
+linked write has issued, and every write queued ahead of it issues as the promoted head in turn, one row
+miss each. The writes in k after the linked write follow as above.
+
+A refresh claim and a hold of the power unit end without any column command of the batch, and the turns
+at once remain, so a held batch never waits for the units that the promoted unit itself waits on. A forced
+close can take a row opened for the read or for a write in k before its column command. That row is
+opened again after the REF, and its column command waits for its spacing again behind the column commands
+issued meanwhile, which adds at most reopen to the claim. In all-bank mode a claim can be followed by
+further REFab pulled in after it. Each of them is counted in n, and each follows the REFab before it by at
+most tRFCab + 2 cycles, which is less than claim, because claim is at least tRFCab + 6. In continuous mode
+several claims can follow each other during one wait. The wait also holds one power-down exit (exit) and
+five cycles of registered decisions. Two promoted units never wait on each other's queue, because each
+waits only for units that entered before it.
 
 The term return is zero for RL below 60. Any 32 read column commands span at least 62 cycles, so a full
-issued-read FIFO delays the first read of a wait by at most RL − 59 cycles and each further run of 32 reads
-by at most RL − 60 more. A wait depends on at most 192 read column commands: MIN_BATCH + 1 in the read
-batch that a write sees, and the 64 reads that a write can wait on with one younger read in another bank
-group beside each. The promoted read itself can find the FIFO full twice, because one younger read in
-another bank group can take the entry freed first. These delays add up to less than 8 × (RL − 59).
+issued-read FIFO delays a read by at most RL − 59 cycles and each further run of 32 reads by at most
+RL − 60 more. A read in k can find the FIFO full twice, because one younger read in another bank group can
+take the entry freed first, and the term older holds both waits. Apart from the reads in k, a wait depends
+on at most 128 read column commands, MIN_BATCH + 1 in the read batch that a write sees with one younger
+read in another bank group beside each, and on the promoted read itself, which can also find the FIFO full
+twice. These delays add up to less than 8 × (RL − 59).
 
 
 Refresh

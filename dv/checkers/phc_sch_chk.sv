@@ -684,8 +684,10 @@ module phc_sch_chk (
   endfunction
 
   int phc_chk_wl;
-  int phc_chk_open;
   int phc_chk_close;
+  int phc_chk_open;
+  int phc_chk_col;
+  int phc_chk_turn;
   int phc_chk_miss_rd;
   int phc_chk_miss_wr;
   int phc_chk_claim;
@@ -693,7 +695,6 @@ module phc_sch_chk (
   int phc_chk_min_batch;
   int phc_chk_batches;
   int phc_chk_return;
-  int phc_chk_hit;
   int phc_chk_rd_base;
   int phc_chk_wr_base;
   int phc_chk_older;
@@ -709,8 +710,14 @@ module phc_sch_chk (
         PHC_T_WR_LSB, PHC_T_WR_W)
     );
     phc_chk_open = phc_chk_max(phc_chk_field(PHC_T_RP_LSB, PHC_T_RP_W),
-                               phc_chk_field(PHC_T_RC_LSB, PHC_T_RC_W)) + phc_chk_max(
-        phc_chk_field(PHC_T_RRDL_LSB, PHC_T_RRDL_W), phc_chk_field(PHC_T_FAW_LSB, PHC_T_FAW_W));
+                               phc_chk_field(PHC_T_RC_LSB, PHC_T_RC_W)) +
+        phc_chk_max(phc_chk_max(phc_chk_field(PHC_T_RRDL_LSB, PHC_T_RRDL_W),
+                                phc_chk_field(PHC_T_RRDS_LSB, PHC_T_RRDS_W)),
+                    phc_chk_field(PHC_T_FAW_LSB, PHC_T_FAW_W));
+    phc_chk_col = phc_chk_max(phc_chk_field(PHC_T_CCDL_LSB, PHC_T_CCDL_W),
+                              phc_chk_field(PHC_T_CCDS_LSB, PHC_T_CCDS_W));
+    phc_chk_turn = phc_chk_field(PHC_T_RTW_LSB, PHC_T_RTW_W) + phc_chk_wl + 2 + phc_chk_max(
+        phc_chk_field(PHC_T_WTRL_LSB, PHC_T_WTRL_W), phc_chk_field(PHC_T_WTRS_LSB, PHC_T_WTRS_W));
     phc_chk_miss_rd = phc_chk_close + phc_chk_open + phc_chk_field(PHC_T_RCDRD_LSB, PHC_T_RCDRD_W);
     phc_chk_miss_wr = phc_chk_close + phc_chk_open + phc_chk_field(PHC_T_RCDWR_LSB, PHC_T_RCDWR_W);
     phc_chk_claim = phc_chk_field(PHC_T_REFWAIT_LSB, PHC_T_REFWAIT_W) + phc_chk_close +
@@ -721,23 +728,52 @@ module phc_sch_chk (
     phc_chk_pd_exit = phc_chk_field(PHC_T_PD_LSB, PHC_T_PD_W) +
         phc_chk_field(PHC_T_XP_LSB, PHC_T_XP_W) + 5;
     phc_chk_return = 8 * phc_chk_max(phc_chk_field(PHC_T_RL_LSB, PHC_T_RL_W) - 59, 0);
-    phc_chk_batches = (phc_chk_min_batch + 1) * (phc_chk_miss_rd + phc_chk_miss_wr) +
-        phc_chk_field(PHC_T_RTW_LSB, PHC_T_RTW_W) + phc_chk_wl + 2 +
-        phc_chk_field(PHC_T_WTRL_LSB, PHC_T_WTRL_W) + phc_chk_pd_exit + 5 + phc_chk_return;
-    phc_chk_hit = phc_chk_field(PHC_T_CCDL_LSB, PHC_T_CCDL_W) +
-        phc_chk_field(PHC_T_CCDS_LSB, PHC_T_CCDS_W);
-    phc_chk_rd_base = phc_chk_batches + phc_chk_miss_rd;
-    phc_chk_wr_base = phc_chk_batches + phc_chk_miss_wr;
 
-    // each older unit of the other queue: its own row miss, the reopening of the promoted
-    // unit's row, both turnarounds, one younger column before it and two waits for room
-    phc_chk_older = phc_chk_miss_rd + phc_chk_miss_wr + phc_chk_field(PHC_T_RTW_LSB, PHC_T_RTW_W) +
-        phc_chk_wl + 2 + phc_chk_field(PHC_T_WTRL_LSB, PHC_T_WTRL_W) + phc_chk_hit +
+    // two batches of MIN_BATCH + 1 column commands, each a row miss with its spacing
+    phc_chk_batches = (phc_chk_min_batch + 1) * (phc_chk_miss_rd + phc_chk_miss_wr +
+        2 * phc_chk_col) + phc_chk_turn + phc_chk_pd_exit + 5 + phc_chk_return;
+
+    // own row miss, then one younger column in another bank group
+    phc_chk_rd_base = phc_chk_batches + phc_chk_miss_rd + 2 * phc_chk_col;
+    phc_chk_wr_base = phc_chk_batches + phc_chk_miss_wr + 2 * phc_chk_col;
+
+    // each older unit of the other queue: its own row miss and column, one younger column before
+    // it, the reopening of the promoted unit's row, both turnarounds and two waits for room
+    phc_chk_older = phc_chk_miss_rd + phc_chk_miss_wr + phc_chk_turn + 3 * phc_chk_col +
         phc_chk_return / 4;
 
     // a forced close can take a row opened for the chain before its column command
     phc_chk_reopen = phc_chk_open + phc_chk_max(
-        phc_chk_field(PHC_T_RCDRD_LSB, PHC_T_RCDRD_W), phc_chk_field(PHC_T_RCDWR_LSB, PHC_T_RCDWR_W));
+        phc_chk_field(PHC_T_RCDRD_LSB, PHC_T_RCDRD_W), phc_chk_field(PHC_T_RCDWR_LSB, PHC_T_RCDWR_W))
+        + 2 * phc_chk_col;
+  end
+
+  // Distance of the column command on the bus from the one before it, where both go the same
+  // direction in the same bank group closer than tCCD_S. Only a tCCD_S above tCCD_L allows this.
+  logic phc_chk_col_seen_q;
+  logic phc_chk_col_write_q;
+  logic [PHC_BG_W-1:0] phc_chk_col_group_q;
+  longint phc_chk_col_cycle_q;
+  int phc_chk_same_group;
+  always_comb begin
+    phc_chk_same_group = 0;
+    if (phc_phy_col_valid && phc_chk_col_seen_q && phc_chk_col_write_q == phc_chk_bus_wr &&
+        phc_chk_col_group_q == phc_phy_col_bg &&
+        phc_chk_cycle_q - phc_chk_col_cycle_q < longint'(phc_chk_field(PHC_T_CCDS_LSB, PHC_T_CCDS_W)))
+      phc_chk_same_group = int'(phc_chk_cycle_q - phc_chk_col_cycle_q);
+  end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_chk_col_seen_q  <= 1'b0;
+      phc_chk_col_write_q <= 1'b0;
+      phc_chk_col_group_q <= '0;
+      phc_chk_col_cycle_q <= 0;
+    end else if (phc_phy_col_valid) begin
+      phc_chk_col_seen_q  <= 1'b1;
+      phc_chk_col_write_q <= phc_chk_bus_wr;
+      phc_chk_col_group_q <= phc_phy_col_bg;
+      phc_chk_col_cycle_q <= phc_chk_cycle_q;
+    end
   end
 
   // units of the other queue that entered before each head, to its bank, and for the read head
@@ -778,11 +814,13 @@ module phc_sch_chk (
   wire phc_chk_ref_now = phc_sch_ref_grant && (phc_chk_bus_refab || phc_chk_bus_refpb);
   int phc_chk_rd_over_cycles_q;
   int phc_chk_rd_claims_q;
+  int phc_chk_rd_spacing_q;
   logic phc_chk_rd_linked_q;
   int phc_chk_rd_older_bank_q;
   int phc_chk_rd_older_any_q;
   int phc_chk_wr_over_cycles_q;
   int phc_chk_wr_claims_q;
+  int phc_chk_wr_spacing_q;
   int phc_chk_wr_older_q;
   logic [PHC_RSLOT_W-1:0] phc_chk_rd_slot_q;
   logic [PHC_WSLOT_W-1:0] phc_chk_wr_slot_q;
@@ -793,11 +831,13 @@ module phc_sch_chk (
     if (!rst_n) begin
       phc_chk_rd_over_cycles_q <= 0;
       phc_chk_rd_claims_q <= 0;
+      phc_chk_rd_spacing_q <= 0;
       phc_chk_rd_linked_q <= 1'b0;
       phc_chk_rd_older_bank_q <= 0;
       phc_chk_rd_older_any_q <= 0;
       phc_chk_wr_over_cycles_q <= 0;
       phc_chk_wr_claims_q <= 0;
+      phc_chk_wr_spacing_q <= 0;
       phc_chk_wr_older_q <= 0;
       phc_chk_rd_slot_q <= '0;
       phc_chk_wr_slot_q <= '0;
@@ -807,6 +847,7 @@ module phc_sch_chk (
       if (!phc_chk_rd_over || phc_chk_rq_head_slot != phc_chk_rd_slot_q) begin
         phc_chk_rd_over_cycles_q <= 0;
         phc_chk_rd_claims_q <= 2;
+        phc_chk_rd_spacing_q <= 0;
         phc_chk_rd_linked_q <= phc_chk_rd_over && phc_sch_rq_head_link;
         phc_chk_rd_older_bank_q <= phc_chk_rd_older_bank;
         phc_chk_rd_older_any_q <= phc_chk_rd_older_any;
@@ -814,14 +855,17 @@ module phc_sch_chk (
         phc_chk_rd_over_cycles_q <= phc_chk_rd_over_cycles_q + 1;
         if (phc_sch_rq_head_link) phc_chk_rd_linked_q <= 1'b1;
         if (phc_chk_ref_now) phc_chk_rd_claims_q <= phc_chk_rd_claims_q + 1;
+        phc_chk_rd_spacing_q <= phc_chk_rd_spacing_q + phc_chk_same_group;
       end
       if (!phc_chk_wr_over || phc_chk_wq_head_slot != phc_chk_wr_slot_q) begin
         phc_chk_wr_over_cycles_q <= 0;
         phc_chk_wr_claims_q <= 2;
+        phc_chk_wr_spacing_q <= 0;
         phc_chk_wr_older_q <= phc_chk_wr_older_bank;
       end else begin
         phc_chk_wr_over_cycles_q <= phc_chk_wr_over_cycles_q + 1;
         if (phc_chk_ref_now) phc_chk_wr_claims_q <= phc_chk_wr_claims_q + 1;
+        phc_chk_wr_spacing_q <= phc_chk_wr_spacing_q + phc_chk_same_group;
       end
     end
   end
@@ -833,38 +877,42 @@ module phc_sch_chk (
   int phc_chk_wr_bound;
   assign phc_chk_rd_older = phc_chk_rd_linked_q ? phc_chk_rd_older_any_q : phc_chk_rd_older_bank_q;
   assign phc_chk_rd_bound = phc_chk_rd_base + phc_chk_rd_older * phc_chk_older +
-      phc_chk_rd_claims_q * (phc_chk_claim + phc_chk_reopen);
+      phc_chk_rd_claims_q * (phc_chk_claim + phc_chk_reopen) + phc_chk_rd_spacing_q;
   assign phc_chk_wr_bound = phc_chk_wr_base + phc_chk_wr_older_q * phc_chk_older +
-      phc_chk_wr_claims_q * (phc_chk_claim + phc_chk_reopen);
+      phc_chk_wr_claims_q * (phc_chk_claim + phc_chk_reopen) + phc_chk_wr_spacing_q;
 
   a_read_wait :
   assert property (@(posedge clk) disable iff (!rst_n) phc_chk_rd_over_cycles_q <= phc_chk_rd_bound)
   else
     $error(
-        "read slot %0d waited %0d cycles past the age cap, bound %0d: %0d older writes %s at %0d cycles, %0d claims at %0d + %0d",
+        "read slot %0d waited %0d cycles past the age cap, bound %0d: base %0d, %0d older writes %s at %0d cycles, %0d claims at %0d + %0d, same-group distances %0d",
         phc_chk_rq_head_slot,
         phc_chk_rd_over_cycles_q,
         phc_chk_rd_bound,
+        phc_chk_rd_base,
         phc_chk_rd_older,
         phc_chk_rd_linked_q ? string'("in any bank, linked read") : string'("to its bank"),
         phc_chk_older,
         phc_chk_rd_claims_q,
         phc_chk_claim,
-        phc_chk_reopen
+        phc_chk_reopen,
+        phc_chk_rd_spacing_q
     );
   a_write_wait :
   assert property (@(posedge clk) disable iff (!rst_n) phc_chk_wr_over_cycles_q <= phc_chk_wr_bound)
   else
     $error(
-        "write slot %0d waited %0d cycles past the age cap, bound %0d: %0d older reads to its bank at %0d cycles, %0d claims at %0d + %0d",
+        "write slot %0d waited %0d cycles past the age cap, bound %0d: base %0d, %0d older reads to its bank at %0d cycles, %0d claims at %0d + %0d, same-group distances %0d",
         phc_chk_wq_head_slot,
         phc_chk_wr_over_cycles_q,
         phc_chk_wr_bound,
+        phc_chk_wr_base,
         phc_chk_wr_older_q,
         phc_chk_older,
         phc_chk_wr_claims_q,
         phc_chk_claim,
-        phc_chk_reopen
+        phc_chk_reopen,
+        phc_chk_wr_spacing_q
     );
 
   // longest waits and least slack, for the test logs

@@ -128,23 +128,26 @@
   bit behind_stop;
   int behind_streams;
 
-  // Wait bound of the interface specification with refresh off and no power-down, for a unit with
-  // older units of the other queue to its bank
-  function automatic int behind_bound(phc_dev_pkg::phc_timing_t t, bit write, int min_batch,
-                                      int older);
+  // Wait bound of the interface specification from the active table, for a unit with the given
+  // count of older units of the other queue (k), claims (n) and same-group distances (g)
+  function automatic int wait_bound(phc_dev_pkg::phc_timing_t t, bit write, int min_batch,
+                                    int older, int claims, bit all_bank, int same_group);
     int close = sched_closing(t);
-    int open = ((t.rp > t.rc) ? t.rp : t.rc) + ((t.rrd_l > t.faw) ? t.rrd_l : t.faw);
+    int act_gap = (t.rrd_l > t.rrd_s) ? t.rrd_l : t.rrd_s;
+    int open = ((t.rp > t.rc) ? t.rp : t.rc) + ((act_gap > t.faw) ? act_gap : t.faw);
+    int col = (t.ccd_l > t.ccd_s) ? t.ccd_l : t.ccd_s;
+    int turn = t.rtw + t.wl + 2 + ((t.wtr_l > t.wtr_s) ? t.wtr_l : t.wtr_s);
     int miss_rd = close + open + t.rcd_rd;
     int miss_wr = close + open + t.rcd_wr;
-    int turn = t.rtw + t.wl + 2 + t.wtr_l;
     int room = (t.rl > 59) ? t.rl - 59 : 0;
-    int older_cost = miss_rd + miss_wr + turn + t.ccd_l + t.ccd_s + 2 * room;
+    int older_cost = miss_rd + miss_wr + turn + 3 * col + 2 * room;
     int claim = t.refwait + close + ((t.rp > 2) ? t.rp : 2) + ((t.rrefd > t.rrd_s) ? t.rrefd : t.rrd_s)
-        + 1 + t.rfc_pb;
-    int reopen = open + ((t.rcd_rd > t.rcd_wr) ? t.rcd_rd : t.rcd_wr);
+        + 1 + (all_bank ? t.rfc_ab : t.rfc_pb);
+    int reopen = open + ((t.rcd_rd > t.rcd_wr) ? t.rcd_rd : t.rcd_wr) + 2 * col;
     int exit = t.pd + t.xp + 5;
-    return (min_batch + 1) * (miss_rd + miss_wr) + turn + older * older_cost +
-        (write ? miss_wr : miss_rd) + exit + 5 + 8 * room + 2 * (claim + reopen);
+    return (min_batch + 1) * (miss_rd + miss_wr + 2 * col) + turn + older * older_cost +
+        (write ? miss_wr : miss_rd) + 2 * col + exit + 5 + 8 * room + claims * (claim + reopen) +
+        same_group;
   endfunction
 
   // single units to one bank, each to a row of its own
@@ -250,7 +253,7 @@
     issued_before = behind_cols(pc, !write, bank, 0, entered + 1);
     queued = older + 1 - issued_before;
     passed = behind_cols(pc, !write, bank, entered, head_col);
-    bound = behind_bound(t, write, min_batch, queued);
+    bound = wait_bound(t, write, min_batch, queued, 2, 1'b0, 0);
     wait_cycles = (head_col == SCHED_NONE ? cycle_count : head_col) - entered - longint'(cap);
     $display("%s: %s column command %0d cycles past the cap, %0d older units queued to bank %0d, %0d columns of the other direction before it, bound %0d",
              label, write ? string'("write") : string'("read"), wait_cycles, queued, bank, passed, bound);
