@@ -693,6 +693,16 @@ Scheduler and read return path
    * - Wait of a promoted unit behind older units of the other queue to its bank that are row misses
      - ``promoted_write_behind_read_misses``, ``promoted_read_behind_write_misses``
      -
+   * - Wait of a promoted unit within the wait bound with every column command spaced by tCCD_L 255 in
+       one bank group at MIN_BATCH 63, and in random traffic with tCCD_L or tCCD_S at 255, a long
+       REFWAIT and idle power-down
+     - ``promoted_wait_one_group_ccd_l``, ``promoted_wait_random_ccd_l_per_bank``,
+       ``promoted_wait_random_ccd_s_all_bank``
+     -
+   * - A promoted read held by younger row hits of another bank group while tCCD_S exceeds tCCD_L, within
+       the bound through its same-group term
+     - ``promoted_read_ccd_s_group_stream``
+     -
    * - Read and write waits past the age cap within the wait bound under all-bank refresh in continuous
        mode at tREFIab 32 and tRFCab 1
      - ``claim_wait_bound_continuous``, the scheduler checker in every test
@@ -922,11 +932,15 @@ held cycles, counted per pseudo-channel. That a tick in the stopped cycle is not
 by the refresh checker's ``a_freeze_no_tick``.
 
 The wait bound past the age cap (Interface specification, Wait bound) is derived by reasoning and asserted
-by the scheduler checker in every test, but it is not proved. Every older unit of the other queue to the
-unit's bank counts as a row miss with a turnaround, and the longest wait seen in any run is about 0.43 of
-its bound. The starvation tests keep their own limit (``starve_bound``), the formula of the bound before
-the older units of the other queue were counted as row misses, which is stricter than the bound and which
-they meet.
+by the scheduler checker in every test, but it is not proved. Every column command it counts is allowed a
+row miss and the longer of tCCD_L and tCCD_S, and every older unit of the other queue to the unit's bank
+counts as a row miss with both turnarounds. In the age, starvation and scheduler lists the longest wait is
+0.49 of its bound (``promoted_read_ccd_s_group_stream``), and the least slack is 292 cycles
+(``promoted_read_bg_stream``). With tCCD_S above tCCD_L the bound follows the traffic through its
+same-group term, so it limits such a wait only as far as the row hits that cause it stop. The starvation
+tests keep their own limit (``starve_bound``), an earlier form of the bound without the column spacing of
+each counted column command and with the units of the other queue at the column-command rate. They meet
+it, and the checker asserts the stated bound in the same runs.
 
 The refresh proofs' harness takes a claimed bank as closed from the cycle the tracker shows it closed.
 After an RDA or WRA the bank's internal precharge is still pending then, so its REF comes later than the

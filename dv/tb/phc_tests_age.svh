@@ -150,6 +150,31 @@
         same_group;
   endfunction
 
+  // Sum of the distances of the column commands in (from, to] that follow the column command before
+  // them in the same direction and bank group by fewer than tCCD_S cycles
+  function automatic int wait_same_group(int pc, int ccd_s, longint from, longint to);
+    int total = 0;
+    bit seen = 1'b0;
+    longint last_cycle = 0;
+    int last_group = 0;
+    bit last_write = 1'b0;
+    foreach (sched_log[i]) begin
+      bit write;
+      int group;
+      if (sched_log[i].pc != pc || sched_log[i].kind < SCHED_COL) continue;
+      write = sched_log[i].kind - SCHED_COL >= int'(PHC_COL_WR);
+      group = sched_log[i].bank / 4;
+      if (seen && sched_log[i].cycle > from && sched_log[i].cycle <= to && write == last_write &&
+          group == last_group && sched_log[i].cycle - last_cycle < longint'(ccd_s))
+        total += int'(sched_log[i].cycle - last_cycle);
+      seen = 1'b1;
+      last_cycle = sched_log[i].cycle;
+      last_group = group;
+      last_write = write;
+    end
+    return total;
+  endfunction
+
   // single units to one bank, each to a row of its own
   task automatic behind_stream(bit write, bit [7:0] id, int pc, int row, int depth);
     phc_axi_burst live[$];
@@ -285,12 +310,208 @@
     behind_older("promoted_read_behind_write_misses", 1'b0, 1, 0, 12);
   endtask
 
+  // promoted units against column spacing
+
+  localparam int GROUP_STREAM_CYCLES = 6000;
+  localparam int GROUP_STREAM_DEPTH = 32;
+  localparam int ONE_GROUP_CYCLES = 70000;
+  localparam int SPACING_LONG = 255;
+
+  // With tCCD_S above tCCD_L, row hits of one bank group can follow each other at tCCD_L, and each
+  // restarts the tCCD_S that a read in another group needs. A stream of younger hits in bank group 1
+  // therefore holds the promoted read of bank group 0 for as long as the stream lasts, which the
+  // bound allows through its same-group term.
+  task automatic test_promoted_read_ccd_s_group_stream();
+    phc_dev_pkg::phc_timing_t t = sched_table();
+    string label = "promoted_read_ccd_s_group_stream";
+    int pc = $urandom_range(1);
+    int row = $urandom_range(1000, 30000);
+    int cap = int'(PHC_CFG_RST_AGE_CAP);
+    int min_batch = int'(PHC_CFG_RST_MIN_BATCH);
+    int bank = sched_bank(0, 0);
+    int stream_banks[$] = '{4, 5, 6, 7};
+    phc_axi_burst head;
+    longint entered;
+    longint head_col;
+    longint wait_cycles;
+    int same_group;
+    int bound;
+
+    t.ccd_s = SPACING_LONG;
+    t.ccd_l = 2;
+    program_table(int'(point), t);
+    set_refresh(int'(PHC_REF_OFF), 1, 8, 4, 0, 6, 1);
+    dev_refresh_cfg(int'(PHC_REF_OFF), 8);
+    sched_batching(24, 8, min_batch, cap);
+    backpressure(0, 100);
+    t = sched_table();
+    wait_idle();
+    repeat (50) @(posedge clk);
+
+    // the stream runs at tCCD_L before the read arrives
+    sched_log.delete();
+    sched_log_on = 1'b1;
+    starve_stream_start(1'b0, 8'd2, pc, stream_banks, row + 100, 1, GROUP_STREAM_DEPTH);
+    repeat (500) @(posedge clk);
+    head = unit_burst(1'b0, 8'd9, mode0_addr(pc, 0, 0, row, 0));
+    queue_burst(head);
+    while (!head.hs_done) @(posedge clk);
+    entered = cycle_count;
+    repeat (GROUP_STREAM_CYCLES) @(posedge clk);
+    starve_stream_end();
+    wait_idle();
+    sched_log_on = 1'b0;
+
+    head_col = sched_find_col(pc, 1'b0, bank, entered);
+    wait_cycles = (head_col == SCHED_NONE ? cycle_count : head_col) - entered - longint'(cap);
+    same_group = wait_same_group(pc, t.ccd_s, entered + longint'(cap), head_col);
+    bound = wait_bound(t, 1'b0, min_batch, 0, 2, 1'b0, same_group);
+    $display("%s: read column command %0d cycles past the cap, same-group term %0d, bound %0d",
+             label, wait_cycles, same_group, bound);
+    check(head_col != SCHED_NONE && head.done && !head.bad, $sformatf(
+          "%s: %s did not complete cleanly", label, head.describe()));
+    check(wait_cycles > longint'(GROUP_STREAM_CYCLES / 2), $sformatf(
+          "%s: the read issued %0d cycles past the cap, the stream did not hold it", label,
+          wait_cycles));
+    check(wait_cycles <= longint'(bound + BEHIND_FRONT), $sformatf(
+          "%s: the read issued %0d cycles past the age cap, bound %0d", label, wait_cycles,
+          bound + BEHIND_FRONT));
+  endtask
+
+`ifndef PHC_GATE
+  // longest wait past the age cap that the scheduler checkers saw, which the gate-level netlist
+  // does not keep
+  function automatic int wait_longest(bit write);
+    int longest;
+    if (write) begin
+      longest = u_dut.g_pc[0].u_sch.u_phc_sch_chk.phc_chk_wr_longest;
+      if (u_dut.g_pc[1].u_sch.u_phc_sch_chk.phc_chk_wr_longest > longest)
+        longest = u_dut.g_pc[1].u_sch.u_phc_sch_chk.phc_chk_wr_longest;
+    end else begin
+      longest = u_dut.g_pc[0].u_sch.u_phc_sch_chk.phc_chk_rd_longest;
+      if (u_dut.g_pc[1].u_sch.u_phc_sch_chk.phc_chk_rd_longest > longest)
+        longest = u_dut.g_pc[1].u_sch.u_phc_sch_chk.phc_chk_rd_longest;
+    end
+    return longest;
+  endfunction
+
+  // longest run of column commands of one direction on one pseudo-channel
+  function automatic int wait_longest_run(int pc, bit write);
+    int longest = 0;
+    int run = 0;
+    foreach (sched_log[i]) begin
+      if (sched_log[i].pc != pc || sched_log[i].kind < SCHED_COL) continue;
+      if ((sched_log[i].kind - SCHED_COL >= int'(PHC_COL_WR)) == write) run++;
+      else run = 0;
+      if (run > longest) longest = run;
+    end
+    return longest;
+  endfunction
+
+  // Reads to banks 0 and 1 and writes to banks 2 and 3, all row hits in bank group 0, keep both
+  // queues full. Every column command follows the one before it by tCCD_L (255), and every batch
+  // takes at least MIN_BATCH (63) of them, so the oldest unit of a queue waits out a whole batch
+  // of the other queue past its age cap.
+  task automatic test_promoted_wait_one_group_ccd_l();
+    phc_dev_pkg::phc_timing_t t = sched_table();
+    string label = "promoted_wait_one_group_ccd_l";
+    int pc = $urandom_range(1);
+    int row = $urandom_range(1000, 30000);
+    int min_batch = 63;
+    int read_banks[$] = '{0, 1};
+    int write_banks[$] = '{2, 3};
+    int read_run;
+    int write_run;
+    int longest_read;
+    int longest_write;
+
+    t.ccd_l = SPACING_LONG;
+    program_table(int'(point), t);
+    set_refresh(int'(PHC_REF_OFF), 1, 8, 4, 0, 6, 1);
+    dev_refresh_cfg(int'(PHC_REF_OFF), 8);
+    sched_batching(24, 8, min_batch, int'(PHC_CFG_RST_AGE_CAP));
+    backpressure(0, 100);
+    t = sched_table();
+    wait_idle();
+
+    sched_log.delete();
+    sched_log_on = 1'b1;
+    starve_stream_start(1'b0, 8'd1, pc, read_banks, row, 1, 48);
+    starve_stream_start(1'b1, 8'd2, pc, write_banks, row, 1, 40);
+    repeat (ONE_GROUP_CYCLES) @(posedge clk);
+    starve_stream_end();
+    wait_idle();
+    sched_log_on = 1'b0;
+
+    read_run = wait_longest_run(pc, 1'b0);
+    write_run = wait_longest_run(pc, 1'b1);
+    longest_read = wait_longest(1'b0);
+    longest_write = wait_longest(1'b1);
+    $display("%s: longest read run %0d, write run %0d, longest wait past the age cap read %0d, write %0d",
+             label, read_run, write_run, longest_read, longest_write);
+    check(read_run >= min_batch && write_run >= min_batch, $sformatf(
+          "%s: longest runs of %0d reads and %0d writes, below the minimum batch %0d", label,
+          read_run, write_run, min_batch));
+    check(longest_read >= (min_batch - 1) * t.ccd_l && longest_write >= (min_batch - 1) * t.ccd_l,
+          $sformatf(
+          "%s: longest waits past the age cap of %0d (read) and %0d (write), not a whole batch at tCCD_L",
+          label, longest_read, longest_write));
+  endtask
+
+  // Random bursts on the point 1 table with one column spacing at 255, a long claim and idle
+  // power-down after 29 cycles. The refresh intervals keep their reset values, because the device's
+  // refresh requirement at 5 ns allows no longer ones. With them, REFWAIT 156 meets the all-bank
+  // debt bound and 12 is the largest that meets the per-bank one.
+  task automatic wait_random(string label, int mode, bit long_ccd_l, int refwait);
+    phc_dev_pkg::phc_timing_t t = phc_dev_pkg::reset_table(1);
+    int longest_read;
+    int longest_write;
+    if (long_ccd_l) t.ccd_l = SPACING_LONG;
+    else t.ccd_s = SPACING_LONG;
+    t.refwait = refwait;
+    program_table(1, t);
+    set_refresh(mode, 1, 8, 4, 1, 6, 1);
+    dev_refresh_cfg(mode, 8);
+    apb_write(PHC_R_PD, 32'h1 | 32'd29 << 16);
+    switch_point(1);
+    check_rules(label, mode, 8, 4, 1'b1, 1, 6, 1);
+    $display("%s: table %p", label, sched_table());
+
+    traffic.random_windows(4, 32'h1_0000);
+    backpressure(10, 90);
+    run_bursts(40, 8, 20);
+    wait_idle();
+
+    longest_read = wait_longest(1'b0);
+    longest_write = wait_longest(1'b1);
+    $display("%s: longest wait past the age cap read %0d, write %0d", label, longest_read,
+             longest_write);
+    check(longest_read > 2 * SPACING_LONG || longest_write > 2 * SPACING_LONG, $sformatf(
+          "%s: longest waits past the age cap %0d (read) and %0d (write), none past two column spacings",
+          label, longest_read, longest_write));
+  endtask
+
+  task automatic test_promoted_wait_random_ccd_l_per_bank();
+    wait_random("promoted_wait_random_ccd_l_per_bank", int'(PHC_REF_PER_BANK), 1'b1, 12);
+  endtask
+
+  task automatic test_promoted_wait_random_ccd_s_all_bank();
+    wait_random("promoted_wait_random_ccd_s_all_bank", int'(PHC_REF_ALL_BANK), 1'b0, 156);
+  endtask
+`endif
+
   task automatic age_tests(string name, output bit found);
     found = 1'b1;
     case (name)
       "age_wrap": fork test_age_wrap(); join
       "promoted_write_behind_read_misses": fork test_promoted_write_behind_read_misses(); join
       "promoted_read_behind_write_misses": fork test_promoted_read_behind_write_misses(); join
+      "promoted_read_ccd_s_group_stream": fork test_promoted_read_ccd_s_group_stream(); join
+`ifndef PHC_GATE
+      "promoted_wait_one_group_ccd_l": fork test_promoted_wait_one_group_ccd_l(); join
+      "promoted_wait_random_ccd_l_per_bank": fork test_promoted_wait_random_ccd_l_per_bank(); join
+      "promoted_wait_random_ccd_s_all_bank": fork test_promoted_wait_random_ccd_s_all_bank(); join
+`endif
       default: found = 1'b0;
     endcase
   endtask
