@@ -1307,6 +1307,7 @@ module phc_tb_top;
   `include "phc_tests_drain.svh"
   `include "phc_tests_rready.svh"
   `include "phc_tests_withheld.svh"
+  `include "phc_tests_refcut.svh"
 
   // these read unit internals, which the gate-level netlist does not keep
 `ifndef PHC_GATE
@@ -1388,6 +1389,7 @@ module phc_tb_top;
         if (!found) drain_tests(test_name, found);
         if (!found) rready_tests(test_name, found);
         if (!found) withheld_tests(test_name, found);
+        if (!found) refcut_tests(test_name, found);
 `ifndef PHC_GATE
         if (!found) read_order_tests(test_name, found);
         if (!found) timing_tests(test_name, found);
