@@ -14,6 +14,7 @@ module phc_ref (
     phc_btt_refab_ok,
     phc_sch_bank_busy,
     phc_sch_ref_grant,
+    phc_phy_col_valid,
     phc_ref_claim,
     phc_ref_force,
     phc_ref_req_valid,
@@ -53,6 +54,7 @@ module phc_ref (
   input wire phc_btt_refab_ok;
   input wire [PHC_NUM_BANK-1:0] phc_sch_bank_busy;
   input wire phc_sch_ref_grant;
+  input wire phc_phy_col_valid;
   output wire [PHC_NUM_BANK-1:0] phc_ref_claim;
   output wire [PHC_NUM_BANK-1:0] phc_ref_force;
   output wire phc_ref_req_valid;
@@ -71,6 +73,8 @@ module phc_ref (
   localparam [PHC_DEBT_W-1:0] DEBT_TOP = {1'b0, {(PHC_DEBT_W - 1) {1'b1}}};
   localparam signed [PHC_DEBT_W:0] DEBT_ONE = 1;
   localparam [PHC_NUM_BANK-1:0] ALL_BANKS = {PHC_NUM_BANK{1'b1}};
+  localparam integer BURST_W = 4;
+  localparam [BURST_W-1:0] BURST_TOP = {BURST_W{1'b1}};
 
   // configuration fields
   wire [PHC_C_REF_MODE_W-1:0] phc_ref_mode = phc_fpu_cfg[PHC_C_REF_MODE_LSB+:PHC_C_REF_MODE_W];
@@ -109,6 +113,9 @@ module phc_ref (
   reg phc_ref_cnt_force_q;
   reg phc_ref_cnt_pullin_q;
   reg phc_ref_cnt_cont_q;
+  reg phc_ref_col_seen_q;
+  reg [BURST_W-1:0] phc_ref_depth_q;
+  reg [BURST_W-1:0] phc_ref_extra_q;
 
   // interval length
   // both last counts are loaded at the restart that follows every configuration load, before the
@@ -221,6 +228,25 @@ module phc_ref (
   wire [PHC_NUM_BANK-1:0] phc_ref_done_next = phc_ref_done_q |
       ({{(PHC_NUM_BANK - 1) {1'b0}}, 1'b1} << phc_ref_target_q);
 
+  // burst of further REFab in the same claim, while D allows and a REF stays permitted
+  wire signed [PHC_DEBT_W:0] phc_ref_step_wide = {
+    phc_ref_debt_step[PHC_DEBT_W-1], phc_ref_debt_step
+  };
+  wire phc_ref_burst_go = phc_ref_grant_ref && phc_ref_claimed_q && phc_ref_all_bank &&
+      (phc_ref_extra_q < phc_ref_depth_q) && ((phc_ref_step_wide + phc_ref_pull_wide) > 0);
+
+  // starved claims
+  // a claim is starved when its forced close finds a row opened since the previous REF that no
+  // column command has used yet. only all-bank claims are counted, because a per-bank claim cuts
+  // the rows of its own bank alone.
+  wire phc_ref_force_now = phc_ref_active && (phc_ref_claimed_q ?
+      (!phc_ref_forced_q && (phc_ref_wait_q <= 1) && (!phc_ref_grant_ref || phc_ref_burst_go)) :
+      (!phc_ref_grant_ref && phc_ref_claim_due && phc_ref_wait_none &&
+       (phc_ref_req_valid_q || phc_ref_pick_valid)));
+  wire phc_ref_col_seen = phc_ref_col_seen_q || phc_phy_col_valid;
+  wire phc_ref_starved = phc_ref_all_bank && phc_ref_force_now && (|phc_btt_bank_open) &&
+      !phc_ref_col_seen;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phc_ref_interval_q <= {INTERVAL_W{1'b0}};
@@ -231,6 +257,8 @@ module phc_ref (
       phc_ref_cnt_refpb_q <= 1'b0;
       phc_ref_cnt_pullin_q <= 1'b0;
       phc_ref_cnt_cont_q <= 1'b0;
+      phc_ref_col_seen_q <= 1'b0;
+      phc_ref_depth_q <= {BURST_W{1'b0}};
     end else begin
       // interval
       if (phc_fpu_ref_restart || phc_ref_tick || phc_ref_drop) begin
@@ -259,6 +287,18 @@ module phc_ref (
         phc_ref_cont_q <= 1'b0;
       end
 
+      // column use since the previous REF, and burst depth D
+      if (phc_fpu_ref_restart || phc_ref_grant_ref) begin
+        phc_ref_col_seen_q <= 1'b0;
+      end else if (phc_phy_col_valid) begin
+        phc_ref_col_seen_q <= 1'b1;
+      end
+      if (phc_fpu_ref_restart) begin
+        phc_ref_depth_q <= {BURST_W{1'b0}};
+      end else if (phc_ref_starved && (phc_ref_depth_q != BURST_TOP)) begin
+        phc_ref_depth_q <= phc_ref_depth_q + 1'b1;
+      end
+
       // round record
       if (phc_ref_grant_ref && (phc_ref_req_type_q == PHC_ROW_REFPB)) begin
         phc_ref_done_q <= (phc_ref_done_next == ALL_BANKS) ? {PHC_NUM_BANK{1'b0}} :
@@ -284,17 +324,19 @@ module phc_ref (
       phc_ref_req_valid_q <= 1'b0;
       phc_ref_req_type_q <= PHC_ROW_REFPB;
       phc_ref_req_urgent_q <= 1'b0;
+      phc_ref_extra_q <= {BURST_W{1'b0}};
       phc_ref_cnt_force_q <= 1'b0;
     end else begin
       phc_ref_cnt_force_q <= phc_ref_grant_close;
 
-      if (!phc_ref_active || phc_ref_grant_ref) begin
+      if (!phc_ref_active || (phc_ref_grant_ref && !phc_ref_burst_go)) begin
         phc_ref_claimed_q <= 1'b0;
         phc_ref_forced_q <= 1'b0;
         phc_ref_claim_q <= {PHC_NUM_BANK{1'b0}};
         phc_ref_force_q <= {PHC_NUM_BANK{1'b0}};
         phc_ref_req_valid_q <= 1'b0;
         phc_ref_req_urgent_q <= 1'b0;
+        phc_ref_extra_q <= {BURST_W{1'b0}};
       end else if (phc_ref_claimed_q) begin
 
         // bounded wait
@@ -306,8 +348,12 @@ module phc_ref (
           end
         end
 
-        // close first, refresh once closed
-        if (phc_ref_grant_close) begin
+        // next REFab of a burst, with the claim mask kept, else close first and refresh once closed
+        if (phc_ref_burst_go) begin
+          phc_ref_extra_q <= phc_ref_extra_q + 1'b1;
+          phc_ref_req_valid_q <= 1'b1;
+          phc_ref_req_type_q <= phc_ref_type_ref;
+        end else if (phc_ref_grant_close) begin
           phc_ref_req_type_q <= phc_ref_type_ref;
         end else if (!phc_ref_req_live) begin
           if (!phc_ref_target_open) begin

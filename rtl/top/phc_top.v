@@ -565,6 +565,7 @@ module phc_top (
           .phc_btt_refab_ok       (phc_btt_refab_ok),
           .phc_sch_bank_busy      (phc_sch_bank_busy),
           .phc_sch_ref_grant      (phc_sch_ref_grant),
+          .phc_phy_col_valid      (phc_phy_col_valid[pc]),
           .phc_ref_claim          (phc_ref_claim),
           .phc_ref_force          (phc_ref_force),
           .phc_ref_req_valid      (phc_ref_req_valid),
