@@ -11,6 +11,7 @@ module phc_ref_formal (
     input logic        phc_frm_refab_ok,
     input logic [15:0] phc_frm_busy,
     input logic        phc_frm_pick,
+    input logic        phc_frm_col_valid,
     input logic [ 1:0] phc_frm_mode,
     input logic        phc_frm_order,
     input logic [ 3:0] phc_frm_post,
@@ -97,6 +98,7 @@ module phc_ref_formal (
       .phc_btt_refab_ok       (phc_frm_refab_ok),
       .phc_sch_bank_busy      (phc_frm_busy),
       .phc_sch_ref_grant      (phc_frm_grant_q),
+      .phc_phy_col_valid      (phc_frm_col_valid),
       .phc_ref_claim          (phc_ref_claim),
       .phc_ref_force          (phc_ref_force),
       .phc_ref_req_valid      (phc_ref_req_valid),
@@ -160,6 +162,15 @@ module phc_ref_formal (
   // environment state
   logic [5:0] phc_frm_claim_age_q;
   logic [5:0] phc_frm_force_age_q;
+  logic [5:0] phc_frm_phase_age_q;
+  logic [5:0] phc_frm_close_age_q;
+  logic [4:0] phc_frm_refs_q;
+  logic phc_frm_col_seen_q;
+  logic phc_frm_forced_past_q;
+  logic phc_frm_starved_past_q;
+  logic phc_frm_burst_go_past_q;
+  logic phc_frm_restart_past_q;
+  logic [3:0] phc_frm_depth_past_q;
   logic [3:0] phc_frm_closed_q;
   logic [3:0] phc_frm_since_ref_q;
   logic [2:0] phc_frm_timer_q[16];
@@ -179,6 +190,21 @@ module phc_ref_formal (
   logic phc_frm_steady_q;
 
   wire phc_frm_first = phc_frm_run && (phc_frm_first_q || phc_frm_exit_past_q);
+
+  // burst depth D and the harness's own view of a starved all-bank claim: the force decided in this
+  // cycle with a bank open and no column command since the previous REF
+  wire [3:0] phc_frm_depth = u_ref.phc_ref_depth_q;
+  wire phc_frm_is_ref_past = (phc_frm_type_past_q == PHC_ROW_REFPB) ||
+      (phc_frm_type_past_q == PHC_ROW_REFAB);
+  wire phc_frm_new_open = (phc_frm_bank_open & ~phc_frm_open_past_q) != 16'd0;
+  wire phc_frm_col_seen = phc_frm_col_seen_q || phc_frm_col_valid;
+  wire phc_frm_in_burst = phc_frm_claimed && (phc_frm_refs_q != 5'd0);
+  wire signed [5:0] phc_frm_debt_after = phc_frm_debt_wide - 6'sd1 +
+      {5'd0, u_ref.phc_ref_tick};
+  wire phc_frm_burst_go = phc_frm_granted && phc_frm_is_ref && phc_frm_claimed &&
+      phc_frm_all_bank && phc_frm_run && !phc_frm_restart &&
+      ({1'b0, phc_frm_refs_q} < {2'd0, phc_frm_depth}) &&
+      (phc_frm_debt_after + phc_frm_pull_wide > 0);
   wire [3:0] phc_frm_closed_run = phc_frm_closed_now ?
       ((phc_frm_closed_q == 4'hf) ? 4'hf : phc_frm_closed_q + 4'd1) : 4'd0;
   wire [FIELDS_W-1:0] phc_frm_fields = {
@@ -211,6 +237,10 @@ module phc_ref_formal (
     if (phc_frm_init_q) begin
       phc_frm_claim_age_q <= 6'd0;
       phc_frm_force_age_q <= 6'd0;
+      phc_frm_phase_age_q <= 6'd0;
+      phc_frm_close_age_q <= 6'd0;
+      phc_frm_refs_q <= 5'd0;
+      phc_frm_col_seen_q <= 1'b0;
       phc_frm_closed_q <= 4'd0;
       phc_frm_since_ref_q <= 4'hf;
       for (int b = 0; b < 16; b++) phc_frm_timer_q[b] <= 3'd0;
@@ -225,6 +255,16 @@ module phc_ref_formal (
           (phc_frm_claim_age_q == 6'h3f) ? 6'h3f : phc_frm_claim_age_q + 6'd1;
       phc_frm_force_age_q <= !phc_frm_forced ? 6'd0 :
           (phc_frm_force_age_q == 6'h3f) ? 6'h3f : phc_frm_force_age_q + 6'd1;
+      phc_frm_phase_age_q <= (!phc_frm_claimed || (phc_frm_granted && phc_frm_is_ref)) ? 6'd0 :
+          (phc_frm_phase_age_q == 6'h3f) ? 6'h3f : phc_frm_phase_age_q + 6'd1;
+      // the close of a forced target runs from the force, or from an ACT that opened a bank in the
+      // grant cycle of a REF of its burst
+      phc_frm_close_age_q <= (!phc_frm_forced || (phc_frm_in_burst && phc_frm_new_open)) ? 6'd0 :
+          (phc_frm_close_age_q == 6'h3f) ? 6'h3f : phc_frm_close_age_q + 6'd1;
+      phc_frm_refs_q <= (!phc_frm_claimed || (phc_frm_granted && phc_frm_is_ref && !phc_frm_burst_go)) ?
+          5'd0 : (phc_frm_granted && phc_frm_is_ref) ? phc_frm_refs_q + 5'd1 : phc_frm_refs_q;
+      phc_frm_col_seen_q <= !phc_frm_restart && !(phc_frm_granted && phc_frm_is_ref) &&
+          phc_frm_col_seen;
       phc_frm_closed_q <= phc_frm_closed_run;
       phc_frm_since_ref_q <= (phc_frm_granted && phc_frm_is_ref) ? 4'd1 :
           (phc_frm_since_ref_q == 4'hf) ? 4'hf : phc_frm_since_ref_q + 4'd1;
@@ -239,6 +279,11 @@ module phc_ref_formal (
       end
     end
     phc_frm_open_past_q <= phc_frm_bank_open;
+    phc_frm_forced_past_q <= rst_n && phc_frm_forced;
+    phc_frm_starved_past_q <= rst_n && phc_frm_all_bank && (|phc_frm_bank_open) && !phc_frm_col_seen;
+    phc_frm_burst_go_past_q <= rst_n && phc_frm_burst_go;
+    phc_frm_restart_past_q <= phc_frm_restart;
+    phc_frm_depth_past_q <= phc_frm_depth;
     phc_frm_claim_past_q <= phc_frm_claim_live;
     phc_frm_claim_past2_q <= phc_frm_claim_past_q;
     phc_frm_valid_past_q <= rst_n && phc_ref_req_valid;
@@ -321,7 +366,7 @@ module phc_ref_formal (
     end
 
     // forced close completes within the close time, refresh within tRP and the refresh gap
-    if (phc_frm_forced && ({4'd0, phc_frm_force_age_q} + 10'd1 >= phc_frm_close_max)) begin
+    if (phc_frm_forced && ({4'd0, phc_frm_close_age_q} + 10'd1 >= phc_frm_close_max)) begin
       if (phc_frm_per_bank) begin
         assume ((phc_ref_force & phc_frm_bank_open & ~phc_frm_pre_ok) == 16'd0);
       end else begin
@@ -369,7 +414,8 @@ module phc_ref_formal (
       assert (!phc_frm_run || !phc_frm_exit_past_q || (phc_frm_debt_wide < phc_frm_post_wide));
 `endif
 `ifdef PHC_FRM_PROGRESS
-      a_progress : assert (!phc_frm_claimed || ({4'd0, phc_frm_claim_age_q} <= phc_frm_bound));
+      // each REF of a claim, the first and every one of its burst
+      a_progress : assert (!phc_frm_claimed || ({4'd0, phc_frm_phase_age_q} <= phc_frm_bound));
 `endif
 `ifdef PHC_FRM_CLAIM
       a_claim_permitted : assert (!phc_frm_claimed || (phc_frm_debt_wide + phc_frm_pull_wide > 0));
@@ -389,6 +435,25 @@ module phc_ref_formal (
           (phc_ref_req_valid && !phc_frm_is_ref));
 `endif
       a_exit_no_claim : assert (!phc_frm_exit || (!phc_frm_claimed && !phc_ref_req_valid));
+`ifdef PHC_FRM_CLAIM
+      // burst: extra REFab only while permitted and within D, with the claim and force masks held
+      // between them; D cleared by the restart and raised by a starved claim alone
+      a_burst_permitted :
+      assert (!(phc_frm_granted && phc_frm_is_ref && phc_frm_in_burst) ||
+          (phc_frm_debt_wide + phc_frm_pull_wide > 0));
+      a_burst_depth : assert (!phc_frm_claimed || ({1'b0, phc_frm_refs_q} <= {2'd0, phc_frm_depth}));
+      a_burst_all_bank : assert (!phc_frm_in_burst || phc_frm_all_bank);
+      a_burst_held :
+      assert (!phc_frm_burst_go_past_q || ((phc_ref_claim == 16'hffff) &&
+          (phc_frm_forced || !phc_frm_forced_past_q) && phc_ref_req_valid && phc_frm_is_refab));
+      a_burst_end : assert (!phc_frm_granted_past_q || !phc_frm_is_ref_past ||
+          phc_frm_burst_go_past_q || !phc_frm_claimed);
+      a_depth_restart : assert (!phc_frm_restart_past_q || (phc_frm_depth == 4'd0));
+      a_depth_step :
+      assert (phc_frm_restart_past_q || (phc_frm_depth ==
+          ((phc_frm_forced && !phc_frm_forced_past_q && phc_frm_starved_past_q &&
+          (phc_frm_depth_past_q != 4'hf)) ? phc_frm_depth_past_q + 4'd1 : phc_frm_depth_past_q)));
+`endif
     end
   end
 
@@ -405,8 +470,9 @@ module phc_ref_formal (
           ((u_ref.phc_ref_wait_q != 8'd0) &&
           ({4'd0, phc_frm_claim_age_q} + {2'd0, u_ref.phc_ref_wait_q} == {2'd0, phc_frm_wait})));
       h_force_age :
-      assert (!phc_frm_forced ||
-          ({1'b0, phc_frm_claim_age_q} == {1'b0, phc_frm_force_age_q} + {1'b0, phc_frm_wait6}));
+      assert (!phc_frm_forced || ((phc_frm_claim_age_q == 6'h3f) ?
+          ({1'b0, phc_frm_force_age_q} + {1'b0, phc_frm_wait6} >= 7'h3f) :
+          ({1'b0, phc_frm_claim_age_q} == {1'b0, phc_frm_force_age_q} + {1'b0, phc_frm_wait6})));
       h_plain_request :
       assert (!phc_ref_req_valid || phc_ref_req_urgent || (!phc_frm_claimed && phc_frm_is_ref));
       h_urgent : assert (!phc_frm_claimed || phc_ref_req_urgent);
@@ -416,8 +482,39 @@ module phc_ref_formal (
       assert (phc_frm_all_bank ? (phc_frm_is_refab || phc_frm_is_prea || !phc_ref_req_valid) :
           (phc_frm_is_refpb || phc_frm_is_pre || !phc_ref_req_valid));
       h_since_ref :
-      assert (!phc_frm_claimed || (phc_frm_since_ref_q == 4'hf) ||
-          ({3'd0, phc_frm_since_ref_q} >= {1'b0, phc_frm_claim_age_q} + 7'd2));
+      assert (!phc_frm_claimed || (phc_frm_in_burst ?
+          ((phc_frm_phase_age_q >= 6'd14) ? (phc_frm_since_ref_q == 4'hf) :
+          ({3'd0, phc_frm_since_ref_q} == {1'b0, phc_frm_phase_age_q} + 7'd1)) :
+          ((phc_frm_since_ref_q == 4'hf) ||
+          ({3'd0, phc_frm_since_ref_q} >= {1'b0, phc_frm_claim_age_q} + 7'd2))));
+      h_debt_min : assert (phc_frm_debt_wide >= -phc_frm_pull_wide);
+      h_request_permitted :
+      assert (!phc_ref_req_valid || !phc_frm_is_ref || (phc_frm_debt_wide + phc_frm_pull_wide > 0));
+      h_claimed_permitted :
+      assert (!phc_frm_claimed || (phc_frm_debt_wide + phc_frm_pull_wide > 0));
+      h_phase_within :
+      assert (!phc_frm_claimed || (phc_frm_claim_age_q == 6'h3f) ||
+          (phc_frm_phase_age_q <= phc_frm_claim_age_q));
+      // inside a burst a bank opens only through an ACT picked in the grant cycle of its last REF
+      h_burst_history :
+      assert (!phc_frm_in_burst || (phc_frm_phase_age_q == 6'd0) ||
+          ((phc_frm_claim_past_q == 16'hffff) &&
+          ((phc_frm_phase_age_q == 6'd1) || (phc_frm_claim_past2_q == 16'hffff))));
+      h_burst_open :
+      assert (!phc_frm_in_burst || (phc_frm_phase_age_q <= 6'd1) || !phc_frm_new_open);
+      h_close_age :
+      assert (!phc_frm_forced || (phc_frm_close_age_q == phc_frm_force_age_q) ||
+          (phc_frm_in_burst && (({1'b0, phc_frm_close_age_q} + 7'd2 == {1'b0, phc_frm_phase_age_q}) ||
+          (phc_frm_close_age_q >= phc_frm_phase_age_q))));
+      h_col_seen : assert (phc_frm_col_seen_q == u_ref.phc_ref_col_seen_q);
+      h_burst_forced :
+      assert (!phc_frm_in_burst || (phc_frm_all_bank &&
+          ({1'b0, phc_frm_refs_q} <= {2'd0, phc_frm_depth})));
+      h_extra :
+      assert (phc_frm_claimed ? (u_ref.phc_ref_extra_q == phc_frm_refs_q[3:0]) :
+          (u_ref.phc_ref_extra_q == 4'd0));
+      h_phase_first :
+      assert (!phc_frm_claimed || phc_frm_in_burst || (phc_frm_phase_age_q == phc_frm_claim_age_q));
       h_interval_loaded :
       assert (!(phc_frm_run || phc_frm_exit) || phc_frm_restart ||
           ((u_ref.phc_ref_last_full_q == phc_frm_refi - 16'd2) &&
@@ -425,7 +522,7 @@ module phc_ref_formal (
       // an ACT picked in the cycle before the claim shows opens the bank two cycles into it
       h_ref_closed :
       assert (!phc_ref_req_valid || !phc_frm_is_ref || !phc_frm_claimed ||
-          (phc_frm_claim_age_q <= 6'd1) || !phc_frm_target_open);
+          (phc_frm_phase_age_q <= 6'd1) || !phc_frm_target_open);
     end
   end
 
@@ -448,16 +545,20 @@ module phc_ref_formal (
       h_steady : assert (phc_frm_steady_q || !(phc_frm_run_past_q || phc_frm_exit_past_q));
       h_interval : assert (phc_frm_interval <= phc_frm_refi - 16'd2);
       h_tight_progress :
-      assert (!phc_frm_claimed || ({4'd0, phc_frm_claim_age_q} + 10'd2 <= phc_frm_bound));
+      assert (!phc_frm_claimed ||
+          ({4'd0, phc_frm_phase_age_q} + (phc_frm_in_burst ? 10'd0 : 10'd2) <= phc_frm_bound));
       h_top_claimed :
       assert (!phc_frm_steady_q || (phc_frm_debt_wide != phc_frm_post_wide) ||
-          (phc_frm_claimed ? (phc_frm_interval <= {10'd0, phc_frm_claim_age_q} + 16'd1) :
+          (phc_frm_claimed ? (phc_frm_in_burst ?
+          (phc_frm_interval + 16'd1 <= {10'd0, phc_frm_phase_age_q}) :
+          (phc_frm_interval <= {10'd0, phc_frm_phase_age_q} + 16'd1)) :
           (phc_frm_interval == 16'd0)));
       h_ref_permitted :
       assert (!phc_ref_req_valid || !phc_frm_is_ref || (phc_frm_debt_wide + phc_frm_pull_wide > 0));
       h_claim_permitted : assert (!phc_frm_claimed || (phc_frm_debt_wide + phc_frm_pull_wide > 0));
       h_ref_spacing :
-      assert (!phc_ref_req_valid || !phc_frm_is_ref || (phc_frm_since_ref_q >= 4'd2));
+      assert (!phc_ref_req_valid || !phc_frm_is_ref || (phc_frm_since_ref_q >= 4'd2) ||
+          (phc_frm_in_burst && (phc_frm_since_ref_q == 4'd1)));
       h_done : assert (phc_frm_done != 16'hffff);
       h_timer : assert (!phc_frm_per_bank || (&phc_frm_timer_ok));
       h_refreshing_one : assert (!phc_frm_per_bank || (phc_frm_refreshing_count <= 5'd1));
@@ -479,6 +580,8 @@ module phc_ref_formal (
       c_late_claim :
       cover (phc_frm_claimed && {4'd0, phc_frm_claim_age_q} == phc_frm_bound - 10'd2);
       c_exit_drop : cover (u_ref.phc_ref_drop);
+      c_starved : cover (phc_frm_forced && !phc_frm_forced_past_q && phc_frm_starved_past_q);
+      c_burst_ref : cover (phc_frm_granted && phc_frm_is_ref && phc_frm_in_burst);
       c_exit_claim_top :
       cover (phc_frm_first && phc_frm_claimed && phc_frm_debt_wide == phc_frm_post_wide);
     end
