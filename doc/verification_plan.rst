@@ -135,6 +135,8 @@ carry the pseudo-channel as a coverpoint of their own.
    * - ``cg_ref_temp``
      - The synchronized temperature flag rising in the first and in the second half of the interval, in
        each refresh mode
+   * - ``cg_ref_burst``
+     - A starved all-bank claim raising the burst depth, and a further REFab of a burst
    * - ``cg_fpu_switch``
      - Every ordered pair of points, the same point included, with the debt paid and with debt outstanding
        at the start of the switch

@@ -10,6 +10,7 @@ module phc_ref_chk (
     phc_btt_bank_open,
     phc_sch_bank_busy,
     phc_sch_ref_grant,
+    phc_phy_col_valid,
     phc_ref_claim,
     phc_ref_force,
     phc_ref_req_valid,
@@ -19,7 +20,9 @@ module phc_ref_chk (
     phc_ref_req_urgent,
     phc_ref_debt,
     phc_ref_last_full_q,
-    phc_ref_last_half_q
+    phc_ref_last_half_q,
+    phc_ref_depth_q,
+    phc_ref_tick
 );
 
   // shared definitions, most of them belong to other units
@@ -42,6 +45,7 @@ module phc_ref_chk (
   input logic [PHC_NUM_BANK-1:0] phc_btt_bank_open;
   input logic [PHC_NUM_BANK-1:0] phc_sch_bank_busy;
   input logic phc_sch_ref_grant;
+  input logic phc_phy_col_valid;
   input logic [PHC_NUM_BANK-1:0] phc_ref_claim;
   input logic [PHC_NUM_BANK-1:0] phc_ref_force;
   input logic phc_ref_req_valid;
@@ -52,8 +56,13 @@ module phc_ref_chk (
   input logic [PHC_DEBT_W-1:0] phc_ref_debt;
   input logic [PHC_T_REFIAB_W-1:0] phc_ref_last_full_q;
   input logic [PHC_T_REFIAB_W-1:0] phc_ref_last_half_q;
+  input logic [3:0] phc_ref_depth_q;
+  input logic phc_ref_tick;
 
   logic [11:0] phc_chk_claim_age_q;
+  logic [11:0] phc_chk_phase_age_q;
+  logic [4:0] phc_chk_refs_q;
+  logic phc_chk_col_seen_q;
   logic phc_chk_exit_past_q;
   logic phc_chk_run_past_q;
 
@@ -98,17 +107,40 @@ module phc_ref_chk (
   // an opportunistic refresh is dropped once its target has a queued request
   wire phc_chk_target_busy = phc_chk_all ? (|phc_sch_bank_busy) : phc_sch_bank_busy[phc_chk_target];
   wire phc_chk_claimed = |phc_ref_claim;
+  wire phc_chk_forced = |phc_ref_force;
+  wire phc_chk_all_bank = (phc_chk_mode == PHC_REF_ALL_BANK);
+  wire phc_chk_grant_ref = phc_sch_ref_grant && phc_ref_req_valid && phc_chk_is_ref;
+
+  // burst: REFs granted so far in the claim, and whether the claim goes on after this grant
+  wire phc_chk_in_burst = phc_chk_claimed && (phc_chk_refs_q != 5'd0);
+  wire signed [5:0] phc_chk_debt_after = phc_chk_debt - 6'sd1 + {5'd0, phc_ref_tick};
+  wire phc_chk_burst_go = phc_chk_grant_ref && phc_chk_claimed && phc_chk_all_bank &&
+      phc_fpu_ref_run && !phc_fpu_ref_restart &&
+      ({1'b0, phc_chk_refs_q} < {2'd0, phc_ref_depth_q}) &&
+      (phc_chk_debt_after + phc_chk_pull > 0);
+  // starved all-bank claim, seen a cycle later as the force rising
+  wire phc_chk_starved_view = phc_chk_all_bank && (|phc_btt_bank_open) &&
+      !(phc_chk_col_seen_q || phc_phy_col_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phc_chk_claim_age_q <= '0;
+      phc_chk_phase_age_q <= '0;
+      phc_chk_refs_q <= '0;
+      phc_chk_col_seen_q <= 1'b0;
       phc_chk_exit_past_q <= 1'b0;
-      phc_chk_run_past_q  <= 1'b0;
+      phc_chk_run_past_q <= 1'b0;
     end else begin
       phc_chk_exit_past_q <= phc_fpu_ref_exit;
       phc_chk_run_past_q <= phc_fpu_ref_run;
       phc_chk_claim_age_q <= !phc_chk_claimed ? '0 :
           (&phc_chk_claim_age_q) ? phc_chk_claim_age_q : phc_chk_claim_age_q + 12'd1;
+      phc_chk_phase_age_q <= (!phc_chk_claimed || phc_chk_grant_ref) ? '0 :
+          (&phc_chk_phase_age_q) ? phc_chk_phase_age_q : phc_chk_phase_age_q + 12'd1;
+      phc_chk_refs_q <= (!phc_chk_claimed || (phc_chk_grant_ref && !phc_chk_burst_go)) ? '0 :
+          phc_chk_grant_ref ? phc_chk_refs_q + 5'd1 : phc_chk_refs_q;
+      phc_chk_col_seen_q <= !phc_fpu_ref_restart && !phc_chk_grant_ref &&
+          (phc_chk_col_seen_q || phc_phy_col_valid);
     end
   end
 
@@ -169,10 +201,48 @@ module phc_ref_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       phc_fpu_ref_exit |-> !phc_chk_claimed && !phc_ref_req_valid);
 
-  // forced-close progress
+  // forced-close progress, for the first REF of a claim and for each REF of its burst
   a_claim_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      phc_chk_claimed |-> phc_chk_claim_age_q <= phc_chk_bound);
+      phc_chk_claimed |-> phc_chk_phase_age_q <= phc_chk_bound);
+
+  // burst: a further REFab only in all-bank mode, while permitted and within D, with the claim
+  // mask held between the REFs and the force never dropped
+  a_burst_permitted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phc_chk_grant_ref && phc_chk_in_burst |-> phc_chk_debt + phc_chk_pull > 0);
+  a_burst_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phc_chk_claimed |-> {1'b0, phc_chk_refs_q} <= {2'd0, phc_ref_depth_q});
+  a_burst_all_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) phc_chk_in_burst |-> phc_chk_all_bank);
+  a_burst_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phc_chk_burst_go |=> (&phc_ref_claim) && phc_ref_req_valid &&
+      (phc_ref_req_type == PHC_ROW_REFAB) && !$fell(
+      phc_chk_forced
+  ));
+  a_burst_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phc_chk_grant_ref && !phc_chk_burst_go |=> !phc_chk_claimed);
+
+  // burst depth D: cleared by the restart, raised by a starved claim and otherwise kept
+  a_depth_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phc_fpu_ref_restart |=> phc_ref_depth_q == 4'd0);
+  a_depth_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !phc_fpu_ref_restart |=> phc_ref_depth_q == (($rose(
+      phc_chk_forced
+  ) && $past(
+      phc_chk_starved_view
+  ) && ($past(
+      phc_ref_depth_q
+  ) != 4'hf)) ? $past(
+      phc_ref_depth_q
+  ) + 4'd1 : $past(
+      phc_ref_depth_q
+  )));
 
   // a claim always ends in a permitted refresh
   a_claim_permitted :
@@ -237,6 +307,7 @@ bind phc_ref phc_ref_chk u_phc_ref_chk (
     .phc_btt_bank_open  (phc_btt_bank_open),
     .phc_sch_bank_busy  (phc_sch_bank_busy),
     .phc_sch_ref_grant  (phc_sch_ref_grant),
+    .phc_phy_col_valid  (phc_phy_col_valid),
     .phc_ref_claim      (phc_ref_claim),
     .phc_ref_force      (phc_ref_force),
     .phc_ref_req_valid  (phc_ref_req_valid),
@@ -246,5 +317,7 @@ bind phc_ref phc_ref_chk u_phc_ref_chk (
     .phc_ref_req_urgent (phc_ref_req_urgent),
     .phc_ref_debt       (phc_ref_debt),
     .phc_ref_last_full_q(phc_ref_last_full_q),
-    .phc_ref_last_half_q(phc_ref_last_half_q)
+    .phc_ref_last_half_q(phc_ref_last_half_q),
+    .phc_ref_depth_q    (phc_ref_depth_q),
+    .phc_ref_tick       (phc_ref_tick)
 );

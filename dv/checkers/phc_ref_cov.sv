@@ -14,7 +14,9 @@ module phc_ref_cov (
     input logic phc_ref_claimed_q,
     input logic phc_ref_grant_ref,
     input logic phc_ref_grant_close,
-    input logic [4:0] phc_ref_debt_step
+    input logic [4:0] phc_ref_debt_step,
+    input logic phc_ref_starved,
+    input logic [3:0] phc_ref_extra_q
 );
 
   typedef enum int {
@@ -68,11 +70,17 @@ module phc_ref_cov (
     x_mode_half: cross cp_mode, cp_half;
   endgroup
 
+  // starved all-bank claim raising the burst depth, and a REFab of a burst
+  covergroup cg_ref_burst with function sample (bit burst_ref);
+    cp_event: coverpoint burst_ref {bins starved_claim = {0}; bins burst_ref = {1};}
+  endgroup
+
   cg_ref_command cov_ref_command = new;
   cg_ref_force cov_ref_force = new;
   cg_ref_debt cov_ref_debt = new;
   cg_ref_cont cov_ref_cont = new;
   cg_ref_temp cov_ref_temp = new;
+  cg_ref_burst cov_ref_burst = new;
 
   logic hot_q;
   logic cont_q;
@@ -100,6 +108,9 @@ module phc_ref_cov (
       if (phc_ref_grant_ref)
         cov_ref_command.sample(scheme, phc_ref_claimed_q, phc_ref_debt_step[4]);
       if (phc_ref_grant_close) cov_ref_force.sample(scheme);
+      if (phc_ref_starved) cov_ref_burst.sample(1'b0);
+      if (phc_ref_grant_ref && phc_ref_claimed_q && phc_ref_extra_q != 4'd0)
+        cov_ref_burst.sample(1'b1);
 
       if (phc_ref_active && debt_wide == claim_wide && debt_before != claim_wide)
         cov_ref_debt.sample(0, int'(phc_ref_post));
@@ -134,5 +145,7 @@ bind phc_ref phc_ref_cov u_phc_ref_cov (
     .phc_ref_claimed_q  (phc_ref_claimed_q),
     .phc_ref_grant_ref  (phc_ref_grant_ref),
     .phc_ref_grant_close(phc_ref_grant_close),
-    .phc_ref_debt_step  (phc_ref_debt_step)
+    .phc_ref_debt_step  (phc_ref_debt_step),
+    .phc_ref_starved    (phc_ref_starved),
+    .phc_ref_extra_q    (phc_ref_extra_q)
 );
