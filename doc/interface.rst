@@ -840,12 +840,13 @@ and with its timing met) and a REF is permitted. Such a REF is issued only in a 
 command. A REF that leaves the debt below zero is a pull-in.
 
 The engine claims its target when continuous mode is on or the debt is at least max(P − 1, 1), and only
-while a REF is permitted, so a claim always ends in a REF. A claimed bank takes no new ACT until its REF is
-on the PHY bus, so an ACT to it can follow the REF by exactly tRFCab or tRFCpb. Row hits to it may continue
-for REFWAIT cycles of the active table, after which the bank is force-closed. Its column commands stop, the
-engine issues PRE (PREA in all-bank mode) as soon as timing allows, and then the REF. Claimed refresh
-commands go before every scheduler row command, and only the frequency and power unit's commands go before
-them. No refresh command is issued while that unit holds the schedulers.
+while a REF is permitted, so a claim always ends in a REF. A claimed bank takes no new ACT until the last
+REF of the claim is on the PHY bus, so an ACT to it can follow that REF by exactly tRFCab or tRFCpb. A
+claim ends with its first REF unless it continues as a burst (see `Refresh bursts`_). Row hits to it may
+continue for REFWAIT cycles of the active table, after which the bank is force-closed. Its column commands
+stop, the engine issues PRE (PREA in all-bank mode) as soon as timing allows, and then the REF. Claimed
+refresh commands go before every scheduler row command, and only the frequency and power unit's commands
+go before them. No refresh command is issued while that unit holds the schedulers.
 
 While a claimed bank is closed and waits for its REF, the scheduler activates no bank at all, because
 every ACT to another bank restarts the tRRD_S that a REFpb needs. A bank counts as closed from the cycle
@@ -859,6 +860,34 @@ at least two cycles, and two REFs of one engine are at least two cycles apart. A
 issued even if the scheduler has closed every bank in the meantime. An ACT issued in the cycle after the
 engine picks a closed bank for a claim opens that bank before the claim can block it, and its forced close
 then follows one cycle after the first cycle its timing allows.
+
+Refresh bursts
+~~~~~~~~~~~~~~
+
+In all-bank mode a claim can continue after its first REFab with further REFab, so that the next claim
+comes later and rows opened after the burst have time for their column commands. The number of further
+REFab is limited by the burst depth D.
+
+A claim is starved when, in the cycle its forced close is decided (REFWAIT cycles after it starts, or in
+its first cycle with REFWAIT 0), a bank of the pseudo-channel is open and no column command has been on
+the PHY bus of that pseudo-channel since the previous REFab. Each starved claim adds one to D, which
+saturates at 15. D never decreases. The restart at device reset release and at SRX, which follows every
+configuration load, sets it to zero. In per-bank mode no claim counts as starved and D stays zero.
+
+After each REFab of a claim the engine requests a further REFab if fewer than D further REFab have been
+issued in the claim and the debt after that REFab is above minus the pull-in bound. Otherwise the claim
+ends. A further REFab is requested in the cycle after the previous one is on the PHY bus, so with tRFCab
+of two or more it follows the previous one by exactly tRFCab when nothing of the frequency and power unit
+holds it. The claim mask is held for the whole burst, so the scheduler issues no ACT between its REFs.
+With tRFCab of one an ACT picked in the cycle of a REFab can still follow it. The engine then withdraws
+its REFab request, closes the bank with PREA once the force has been decided and its timing allows, and
+issues the REFab after it. Every REFab of a burst counts as a REFab, one that leaves the debt below zero
+counts as a pull-in, and a PREA inside a burst counts as a forced close.
+
+A burst that is not cut short by D ends with the debt at minus the pull-in bound. The next claim then
+follows at the earliest after pull-in + max(P − 1, 1) ticks, or pull-in + min(max(P − 1, 1), REF_CONT.ON)
+ticks with CONT_EN set, and the progress constraints of `Register constraints`_ make that time long enough
+for a row opened after the burst to receive its column command.
 
 Continuous mode
 ~~~~~~~~~~~~~~~
@@ -1638,24 +1667,58 @@ clear, so software can choose these fields in any combination and leave the rest
    * - Refresh start after SRX
      - tXS + 8 × tMRD < (P + pull-in) × ((tREFI − 1) >> 1), with tREFIab or tREFIpb of the mode in use,
        for every table used in that mode
+   * - Progress, all-bank mode
+     - K × ((tREFIab − 1) >> 1) ≥ B_ab + (K − 1) × G + tRFCab + max(tRCDRD, tRCDWR) − REFWAIT, for every
+       table used in this mode, where B_ab is the right side of the all-bank debt bound,
+       K = pull-in + max(P − 1, 1), or pull-in + min(max(P − 1, 1), REF_CONT.ON) when CONT_EN is set,
+       and G is tRFCab, or B_ab when tRFCab is 1
+   * - Progress, per-bank mode
+     - (16 − P − pull-in) × ((tREFIpb − 1) >> 1) ≥ B_pb + tRFCpb + max(tRCDRD, tRCDWR) − REFWAIT, for
+       every table used in this mode, where B_pb is the right side of the per-bank debt bound
 
-The debt bound states that the halved interval exceeds the longest claim, so at most one tick can arrive
-while a claim is served and the debt never passes P. The engine sees its grant on the bus, a cycle after
-the pick, which adds one cycle, and it requests the REF only after its PRE or PREA is on the bus, so tRP
-counts at least two. E is tPD + tXP + 1 when PD.EN is set and zero otherwise, because a claim raised
-during power-down waits for PDX, which may come up to tPD after PDE and two cycles after its decision,
-and then for tXP. REFWAIT runs during that wait and no column command reaches the claimed bank before
-PDX, so the longer of the two counts. tRFCpb is absent from the per-bank bound because a
-REFpb blocks only its own bank and the next REFpb goes to another bank. Other banks keep taking ACTs during
-a per-bank claim until the claimed bank is closed (see `Opportunistic refresh and claims`_). The last of
-them can be on the bus in the cycle after the forced PRE and delays the REFpb by up to tRRD_S − 1 cycles
-beyond tRP, so the per-bank bound contains max(tRREFD, tRRD_S). A REFpb waits for tRREFD only when the
-claim starts right after the previous REFpb, and then no ACT to another bank can issue before that spacing
-has passed.
+The debt bound states that the halved interval exceeds the longest wait of a claim for its first REF. Each
+further REFab of a burst follows the previous REFab within the same time, so at most one tick can arrive
+before each REF of a claim. Further REFab only lower the debt, and the debt never passes P. The engine
+sees its grant on the bus, a cycle after the pick, which adds one cycle, and it requests the REF only
+after its PRE or PREA is on the bus, so tRP counts at least two. E is tPD + tXP + 1 when PD.EN is set and
+zero otherwise, because a claim raised during power-down waits for PDX, which may come up to tPD after PDE
+and two cycles after its decision, and then for tXP. REFWAIT runs during that wait and no column command
+reaches the claimed bank before PDX, so the longer of the two counts. tRFCpb is absent from the per-bank
+bound because a REFpb blocks only its own bank and the next REFpb goes to another bank. Other banks keep
+taking ACTs during a per-bank claim until the claimed bank is closed (see `Opportunistic refresh and
+claims`_). The last of them can be on the bus in the cycle after the forced PRE and delays the REFpb by up
+to tRRD_S − 1 cycles beyond tRP, so the per-bank bound contains max(tRREFD, tRRD_S). A REFpb waits for
+tRREFD only when the claim starts right after the previous REFpb, and then no ACT to another bank can
+issue before that spacing has passed.
 
 The refresh start constraint keeps the ticks dropped between SRX (or device reset release) and the start of
 refresh within the pull-in bound, so every bank is refreshed no later, counted from SRX, than after a run of
 REFs pulled in to that bound. It uses the halved interval because the temperature flag can be high.
+
+The progress constraints keep refresh from closing every row before its column command. In all-bank mode a
+claim starts two cycles after the tick that takes the debt to its claim level X, which is max(P − 1, 1),
+or min(max(P − 1, 1), REF_CONT.ON) with CONT_EN set. With D at 15 it issues R REFab, and R is at least
+K = pull-in + X, because the burst stops only at minus the pull-in bound or after 16 REFab. The next claim
+starts two cycles after the tick that brings the debt back to X, so at least R halved intervals after the
+first. The last REFab of the first claim is on the bus at most B_ab + (R − 1) × G cycles after that claim
+starts. G is tRFCab, or B_ab with tRFCab of one, because an ACT can then follow a REFab of the burst and
+must be closed again. An ACT can follow the last REFab after tRFCab and its column command after tRCD, and
+the next claim stops column commands REFWAIT cycles after it starts. The halved interval exceeds G, so
+R = K is the tightest case, which the constraint states. In continuous mode a burst cut short by D can be
+followed at once by another claim, and the REFab of both then count together, which only lengthens the
+time to the next claim. Every claim that is starved raises D, so after at most 15 starved claims every gap
+between claims meets the constraint, and a row opened at the start of a gap receives its column command.
+
+In per-bank mode a bank is claimed once per round of 16 REFpb, and no burst is needed. Between the REFpb
+of a bank and its next claim at least 15 other REFpb are issued, except that with ORDER 1 a bank refreshed
+last in one round can be claimed first in the next. That cannot happen twice in a row, because the bank is
+then refreshed early in its round, so at least every other gap of a bank has 15 REFpb in it. The debt is
+at most P − 1 after the REFpb of the bank and at least 1 − pull-in when the claim starts, so at least
+17 − P − pull-in ticks fall between them and the claim starts at least (16 − P − pull-in) halved intervals
+after the REFpb. An ACT to the bank can follow its REFpb after tRFCpb, or later by at most one claim of
+another bank (B_pb), because the scheduler holds every ACT while a claimed bank waits closed for its
+REFpb. Its column command follows after tRCD, before the claim stops column commands REFWAIT cycles after
+it starts.
 
 
 Errors

@@ -28,6 +28,13 @@ State
      - Valid, type, target bank and urgent flag
    * - Claim
      - Claimed and forced flags, the claim and force bank masks and the wait counter
+   * - Column seen
+     - Set by a column command on the pseudo-channel's PHY bus, cleared by the engine's own REF and the
+       restart
+   * - Burst depth
+     - D, 4 bits, saturating at 15, cleared by the restart
+   * - Burst count
+     - Further REFab issued in the current claim
 
 Interval and debt
 -----------------
@@ -91,21 +98,38 @@ bank state only in the second cycle of the claim. The engine requests the REF fi
 the close at the end of that second cycle, so the close can come one cycle after the first cycle its
 timing allows.
 
+Bursts
+------
+
+The column input (``phc_phy_col_valid``) is the scheduler's registered column bus, the same flop the
+tracker reads. In the cycle a force is decided (the wait counter at one, or a claim starting with REFWAIT
+zero), an all-bank claim with any bank open and no column command seen since the last REF raises D by one.
+At the grant of a REFab the claim goes on if the burst count is below D and the next debt, with this
+cycle's tick and REF, stays above minus the pull-in bound. The claim and force masks and the urgent flag
+are kept, the burst count rises, and a REFab request is raised at the same edge. Otherwise the claim ends
+as before. The wait counter keeps running in a burst, so a claim whose first REF came before its force
+is forced at the usual time, with no effect on closed banks.
+
+An ACT picked in the grant cycle of a REFab, which the scheduler allows with tRFCab of one, opens a bank
+during the burst. The pending REFab is then withdrawn like any REF whose bank was opened, and the close
+logic of the claim requests PREA once the force is decided.
+
 Counter pulses go to the register file for each REFab, REFpb, refresh PRE or PREA, pull-in (a REF that
 leaves the debt below zero) and entry into continuous mode.
 
 Meeting the debt bound
 ----------------------
 
-A claim starts at max(P − 1, 1) and lasts at most REFWAIT plus the close, max(tRP, 2), the refresh
-spacing and one cycle for the grant on the bus. tRP counts at least two cycles because the REF is
-requested only once its PRE is on the bus. In per-bank mode the spacing is max(tRREFD, tRRD_S), because
-the scheduler picks no ACT while a claimed bank shows closed, so only the ACT on the bus in the cycle
-after the close can delay the REFpb. During power-down the claim waits for PDX and tXP while
-REFWAIT runs, and no column command reaches the bank before PDX, so the longer of the two counts. Under
-the debt-bound constraints of the interface specification (Register constraints) this is shorter than
-half an interval, so at most one tick arrives during a claim and the debt stays at or below P. The claim
-is raised only when a REF is permitted, so it always ends in a REF.
+A claim starts at max(P − 1, 1) and waits for its first REF at most REFWAIT plus the close, max(tRP, 2),
+the refresh spacing and one cycle for the grant on the bus. Each further REFab of a burst follows within
+the same time. tRP counts at least two cycles because the REF is requested only once its PRE is on the
+bus. In per-bank mode the spacing is max(tRREFD, tRRD_S), because the scheduler picks no ACT while a
+claimed bank shows closed, so only the ACT on the bus in the cycle after the close can delay the REFpb.
+During power-down the claim waits for PDX and tXP while REFWAIT runs, and no column command reaches the
+bank before PDX, so the longer of the two counts. Under the debt-bound constraints of the interface
+specification (Register constraints) this is shorter than half an interval, so at most one tick arrives
+before each REF of a claim and the debt stays at or below P. The claim is raised only when a REF is
+permitted, so it always ends in a REF.
 
 After a restart the debt is at most P − 1 when ``phc_fpu_ref_run`` rises, because a tick that would reach P
 is dropped while only ``phc_fpu_ref_exit`` is high. The first claim after the exit phase therefore starts
@@ -127,6 +151,14 @@ Its claim task also states that a forced target already open in the cycle before
 With the harness's scheduler contract, which grants every urgent request whose timing is met, the close is
 therefore granted in the first forced cycle that its precharge timing allows. The refresh checker asserts
 the same rule in simulation.
+
+The column input is free in the harness. Forced-close progress is stated for each REF of a claim, the first
+and every one of its burst, measured from the start of the claim or from the previous REF. An ACT picked in
+the grant cycle of a REFab may open a bank during a burst, and its close is then legal only the close time
+after it. The claim task also states the burst rules: a further REFab only while a REF is permitted, in
+all-bank mode and within D, the claim mask and REFab request held after the grant of a REFab that the
+burst continues, the claim over after any other REF grant, D zero after a restart, and D raised by one by a
+starved claim (below 15) and otherwise kept. The refresh checker asserts the same rules in simulation.
 
 Known limits
 ------------
