@@ -28,6 +28,9 @@
     int due;
     bit done;
     bit raced;
+    int refs;
+    int last_ref;
+    bit excused_since_ref;
   } claim_episode_t;
 
   // Flags of the pick read at the falling edge belong to the commands of the cycle after the next
@@ -47,6 +50,7 @@
   int claim_closes_unmet[2];
   int claim_held_off[2];
   int claim_errors[2];
+  int claim_burst_refs[2];
 
   function automatic bit claim_dev_open(int pc, int b);
     return pc == 0 ? u_dev0.bank_open[b] : u_dev1.bank_open[b];
@@ -58,6 +62,10 @@
 
   function automatic int claim_dev_refwait(int pc);
     return pc == 0 ? u_dev0.tbl.refwait : u_dev1.tbl.refwait;
+  endfunction
+
+  function automatic int claim_dev_rfc_ab(int pc);
+    return pc == 0 ? u_dev0.tbl.rfc_ab : u_dev1.tbl.rfc_ab;
   endfunction
 
   function automatic bit claim_dev_all_bank(int pc);
@@ -244,7 +252,10 @@
             forced_at: CLAIM_NONE,
             due: CLAIM_NONE,
             done: 1'b0,
-            raced: claim_act_at[pc] == now - 1 && mask[claim_act_bank[pc]]
+            raced: claim_act_at[pc] == now - 1 && mask[claim_act_bank[pc]],
+            refs: 0,
+            last_ref: CLAIM_NONE,
+            excused_since_ref: 1'b0
         };
         claim_started[pc]++;
         if (u == CLAIM_ALL && p.claim != 16'hffff)
@@ -254,6 +265,30 @@
       end
 
       if (!claim_ep[pc][u].active) continue;
+
+      // Further REFab of an all-bank burst follow each other by exactly tRFCab from two cycles up,
+      // unless the frequency and power unit held the schedulers in between. They are taken before
+      // the end of the claim, because the last one can meet the end of the mask.
+      if (u == CLAIM_ALL && row_on && row_kind == PHC_ROW_REFAB) begin
+        if (claim_ep[pc][u].refs > 0) begin
+          claim_burst_refs[pc]++;
+          if (claim_dev_rfc_ab(pc) >= 2 && !claim_ep[pc][u].excused_since_ref &&
+              now != claim_ep[pc][u].last_ref + claim_dev_rfc_ab(pc))
+            claim_fail(pc, $sformatf(
+                       "REFab %0d of the claim from cycle %0d at %0d, %0d cycles after the one before, tRFCab %0d",
+                       claim_ep[pc][u].refs + 1,
+                       claim_ep[pc][u].start,
+                       now,
+                       now - claim_ep[pc][u].last_ref,
+                       claim_dev_rfc_ab(
+                           pc
+                       )
+                       ));
+        end
+        claim_ep[pc][u].refs++;
+        claim_ep[pc][u].last_ref = now;
+        claim_ep[pc][u].excused_since_ref = 1'b0;
+      end else if (p.hold || p.fpu_row) claim_ep[pc][u].excused_since_ref = 1'b1;
 
       // claim over, by its REF or dropped by a switch drain
       if (!claimed) begin
@@ -377,6 +412,10 @@
         now[4] - since[4],
         now[5] - since[5]
     );
+  endfunction
+
+  function automatic int claim_bursts();
+    return claim_burst_refs[0] + claim_burst_refs[1];
   endfunction
 
   function automatic void claim_counts(output int counts[6]);

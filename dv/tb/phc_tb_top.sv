@@ -998,28 +998,44 @@ module phc_tb_top;
     wait_idle();
   endtask
 
-  // The register constraints of the specification for one table in one refresh mode, P and
-  // pull-in bound. Returns the name of the first constraint broken, or an empty string.
+  // The register constraints of the specification for one table in one refresh mode, P,
+  // pull-in bound and continuous-mode setting. Returns the name of the first constraint broken, or
+  // an empty string.
   function automatic string rule_break(phc_dev_pkg::phc_timing_t t, int mode, int post, int pull,
-                                       bit pd_enable);
+                                       bit pd_enable, int cont_enable = 0, int cont_on = 1);
     int half_ab = (t.refi_ab - 1) >> 1;
     int half_pb = (t.refi_pb - 1) >> 1;
     int closing = t.ras;
     int gap_pb = (t.rrd_s > t.rrefd) ? t.rrd_s : t.rrefd;
     int extra = pd_enable ? t.pd + t.xp + 1 : 0;
     int rp_seen = (t.rp > 2) ? t.rp : 2;
+    int rcd = (t.rcd_rd > t.rcd_wr) ? t.rcd_rd : t.rcd_wr;
+    int level = (post > 2) ? post - 1 : 1;
     int start;
+    int claim_ab;
+    int claim_pb;
+    int ticks;
+    int burst_gap;
     if (t.rtp > closing) closing = t.rtp;
     if (t.wl + 2 + t.wr > closing) closing = t.wl + 2 + t.wr;
     start = (t.refwait + closing > extra) ? t.refwait + closing : extra;
+    claim_ab = start + rp_seen + t.rfc_ab + 1;
+    claim_pb = start + rp_seen + gap_pb + 1;
+    if (cont_enable != 0 && cont_on < level) level = cont_on;
+    ticks = pull + level;
+    burst_gap = (t.rfc_ab == 1) ? claim_ab : t.rfc_ab;
     if (mode == int'(PHC_REF_ALL_BANK)) begin
-      if (half_ab <= start + rp_seen + t.rfc_ab + 1) return "debt bound, all-bank mode";
+      if (half_ab <= claim_ab) return "debt bound, all-bank mode";
       if (t.xs + 8 * t.mrd >= (post + pull) * half_ab) return "refresh start after SRX, all-bank mode";
+      if (ticks * half_ab < claim_ab + (ticks - 1) * burst_gap + t.rfc_ab + rcd - t.refwait)
+        return "progress, all-bank mode";
     end
     if (mode == int'(PHC_REF_PER_BANK)) begin
-      if (half_pb <= start + rp_seen + gap_pb + 1) return "debt bound, per-bank mode";
+      if (half_pb <= claim_pb) return "debt bound, per-bank mode";
       if (t.rfc_pb >= (16 - post - pull - 1) * half_pb) return "per-bank refresh recovery";
       if (t.xs + 8 * t.mrd >= (post + pull) * half_pb) return "refresh start after SRX, per-bank mode";
+      if ((16 - post - pull) * half_pb < claim_pb + t.rfc_pb + rcd - t.refwait)
+        return "progress, per-bank mode";
     end
     return "";
   endfunction
@@ -1030,6 +1046,24 @@ module phc_tb_top;
     if (8 * t.mrd > room - 1) t.mrd = (room - 1) / 8;
     t.xs = room - 8 * t.mrd;
     if (t.xs > 1023) t.xs = 1023;
+  endfunction
+
+  // lower tRCD, then tRFCpb and tRFCab, until the progress constraint of each mode whose other
+  // constraints hold is met too
+  function automatic void fit_progress(ref phc_dev_pkg::phc_timing_t t, input int post, int pull,
+                                       bit pd_enable);
+    repeat (1024) begin
+      bit all_bank = rule_break(t, int'(PHC_REF_ALL_BANK), post, pull, pd_enable) ==
+          "progress, all-bank mode";
+      bit per_bank = rule_break(t, int'(PHC_REF_PER_BANK), post, pull, pd_enable) ==
+          "progress, per-bank mode";
+      if (!all_bank && !per_bank) return;
+      if (t.rcd_rd > 2 && t.rcd_rd >= t.rcd_wr) t.rcd_rd--;
+      else if (t.rcd_wr > 2) t.rcd_wr--;
+      else if (per_bank && t.rfc_pb > 1) t.rfc_pb--;
+      else if (all_bank && t.rfc_ab > 2) t.rfc_ab--;
+      else return;
+    end
   endfunction
 
   // shorter tXS and tMRD in one table, taken at its next load, so refresh starts in time after SRX
@@ -1044,7 +1078,8 @@ module phc_tb_top;
   // the table in force and the refresh configuration just loaded against the register constraints
   function automatic void check_rules(string label, int mode, int post, int pull, bit pd_enable,
                                       int cont_enable = 0, int cont_on = 1, int cont_off = 0);
-    string broken = rule_break(phc_dev_pkg::table_store[int'(point)], mode, post, pull, pd_enable);
+    string broken = rule_break(phc_dev_pkg::table_store[int'(point)], mode, post, pull, pd_enable,
+                               cont_enable, cont_on);
     if (broken == "" && cont_enable != 0 && !(-pull <= cont_off && cont_off < cont_on &&
                                                cont_on <= post))
       broken = "continuous-mode thresholds";
@@ -1138,6 +1173,7 @@ module phc_tb_top;
     if (t.rfc_ab < t.rfc_pb) t.rfc_ab = t.rfc_pb < room ? t.rfc_pb : room;
     if (mode == int'(PHC_REF_PER_BANK)) fit_refresh_start(t, (post + pull) * half_pb - 1);
     if (mode == int'(PHC_REF_ALL_BANK)) fit_refresh_start(t, (post + pull) * half_ab - 1);
+    fit_progress(t, post, pull, pd_enable);
     broken = rule_break(t, mode, post, pull, pd_enable);
     check(broken == "", $sformatf("limit table of point %0d breaks the %s constraint", table_point,
                                   broken));
@@ -1280,7 +1316,8 @@ module phc_tb_top;
     u_dev1.check_final();
     $display("channel-wide commands checked on both pseudo-channels: %0d", u_pair.commands_checked);
 `ifndef PHC_GATE
-    $display("claim checker: %s", claim_counts_text('{default: 0}));
+    $display("claim checker: %s, %0d further REFab in bursts", claim_counts_text('{default: 0}),
+             claim_bursts());
 `endif
     check(u_dev0.reset_holds_checked != 0 && u_dev1.reset_holds_checked != 0,
           "the device models checked no device reset hold");
@@ -1307,7 +1344,6 @@ module phc_tb_top;
   `include "phc_tests_drain.svh"
   `include "phc_tests_rready.svh"
   `include "phc_tests_withheld.svh"
-  `include "phc_tests_refcut.svh"
 
   // these read unit internals, which the gate-level netlist does not keep
 `ifndef PHC_GATE
@@ -1315,6 +1351,7 @@ module phc_tb_top;
   `include "phc_tests_timing.svh"
   `include "phc_tests_claim.svh"
   `include "phc_claim_check.svh"
+  `include "phc_tests_refcut.svh"
 `endif
 
   // a falling edge before the first clock edge, since the flops start from random values
@@ -1389,11 +1426,11 @@ module phc_tb_top;
         if (!found) drain_tests(test_name, found);
         if (!found) rready_tests(test_name, found);
         if (!found) withheld_tests(test_name, found);
-        if (!found) refcut_tests(test_name, found);
 `ifndef PHC_GATE
         if (!found) read_order_tests(test_name, found);
         if (!found) timing_tests(test_name, found);
         if (!found) claim_tests(test_name, found);
+        if (!found) refcut_tests(test_name, found);
 `endif
         if (!found) fail($sformatf("unknown test %s", test_name));
       end

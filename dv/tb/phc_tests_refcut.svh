@@ -189,8 +189,8 @@
     refcut_step(label);
   endtask
 
-  // One phase at point 0: the reset table with the given fields changed, P 2, pull-in 8 and
-  // power-down off. Continuous mode, where enabled, runs from a debt of 1 down to the pull-in bound.
+  // One phase at point 0: the given table, P 2, pull-in 8 and power-down off. Continuous mode,
+  // where enabled, runs from a debt of 1 down to the pull-in bound.
   task automatic refcut_phase(string label, phc_dev_pkg::phc_timing_t t, bit all_bank, int order,
                               bit continuous, bit hot, int write_pct);
     int mode = all_bank ? int'(PHC_REF_ALL_BANK) : int'(PHC_REF_PER_BANK);
@@ -198,6 +198,7 @@
     bit [31:0] last[2][5];
     int col_first[2];
     int refs_first[2];
+    int bursts;
     longint start;
     backpressure(0, 100);
     temp_hot = hot;
@@ -218,6 +219,7 @@
       col_first[pc]  = pc == 0 ? int'(u_dev0.col_count.sum()) : int'(u_dev1.col_count.sum());
       refs_first[pc] = refcut_refs(pc);
     end
+    bursts = claim_bursts();
     start = cycle_count;
     u_dev0.ref_count_on = 1'b1;
     u_dev1.ref_count_on = 1'b1;
@@ -235,8 +237,11 @@
         (pc == 0 ? int'(u_dev0.col_count.sum()) : int'(u_dev1.col_count.sum())) - col_first[pc],
         refcut_refs(pc) - refs_first[pc], cycle_count - start, last[pc][0] - first[pc][0],
         last[pc][1] - first[pc][1], last[pc][2] - first[pc][2], last[pc][3] - first[pc][3]);
-    $display("%s: %0d reads answered, longest %0d cycles, least slack %0d (%s)", label,
-             refcut_checked, refcut_longest, refcut_least_slack, refcut_least_text);
+    bursts = claim_bursts() - bursts;
+    $display("%s: %0d reads answered, longest %0d cycles, least slack %0d (%s), %0d further REFab in bursts",
+             label, refcut_checked, refcut_longest, refcut_least_slack, refcut_least_text, bursts);
+    if (all_bank)
+      check(bursts > 0, $sformatf("%s: no REFab burst, so no claim was starved", label));
     sched_debt_bounds(label, REFCUT_POST, REFCUT_PULL);
     check(refcut_open.size() == 0, $sformatf("%s: %0d reads not answered", label,
                                              refcut_open.size()));
@@ -245,36 +250,41 @@
     temp_hot = 1'b0;
   endtask
 
-  // The reset table at point 0 with tREFIab 36, REFWAIT 1 and tRFCab 4, and a tRCD of 40 on the
-  // side the traffic needs.
-  function automatic phc_dev_pkg::phc_timing_t refcut_all_bank_table(bit write_side);
+  // The reset table with tREFIab 36, REFWAIT 1, tRFCab 4. Debt bound 17 > 1 + 7 + 3 + 4 + 1 = 16, start
+  // 90 + 8 x 5 < 10 x 17, progress 9 x 17 = 153 >= 16 + 8 x 4 + 4 + tRCD - 1 up to tRCD 102.
+  function automatic phc_dev_pkg::phc_timing_t refcut_all_bank_table(int rcd_rd, int rcd_wr);
     phc_dev_pkg::phc_timing_t t = phc_dev_pkg::reset_table(0);
     t.refi_ab = 36;
     t.refwait = 1;
     t.rfc_ab = 4;
-    if (write_side) t.rcd_wr = 40;
-    else t.rcd_rd = 40;
+    t.rcd_rd = rcd_rd;
+    t.rcd_wr = rcd_wr;
     return t;
   endfunction
 
   task automatic test_refab_short_window_reads(bit hot);
     refcut_phase(hot ? "refab_short_window_reads_hot" : "refab_short_window_reads",
-                 refcut_all_bank_table(1'b0), 1'b1, 0, 1'b0, hot, 0);
+                 refcut_all_bank_table(40, 3), 1'b1, 0, 1'b0, hot, 0);
+  endtask
+
+  task automatic test_refab_progress_edge_reads();
+    refcut_phase("refab_progress_edge_reads", refcut_all_bank_table(102, 3), 1'b1, 0, 1'b0, 1'b1,
+                 0);
   endtask
 
   task automatic test_refab_short_window_writes();
-    refcut_phase("refab_short_window_writes", refcut_all_bank_table(1'b1), 1'b1, 0, 1'b0, 1'b0,
+    refcut_phase("refab_short_window_writes", refcut_all_bank_table(3, 40), 1'b1, 0, 1'b0, 1'b0,
                  REFCUT_WRITE_PCT);
   endtask
 
-  // Per-bank debt bound: half of tREFIpb 33 is 16 > max(1 + max(6, 1, 2 + 2 + 3), 0) + 3 + 3 + 1 = 15.
-  // Recovery 54 < (16 - 2 - 8 - 1) x 16 = 80, refresh start 90 + 8 x 5 = 130 < (2 + 8) x 16 = 160.
-  // Fixed order, or idle-first with continuous mode, which claims nine banks in a row.
+  // Debt bound 16 > 8 + 3 + 3 + 1 = 15, recovery tRFCpb < 5 x 16, start 130 < 10 x 16, progress
+  // 6 x 16 = 96 >= 15 + tRFCpb + tRCD - 1, met exactly by tRFCpb 54 with tRCDRD 28 and 1 with 81.
   task automatic test_refpb_short_window_reads(bit continuous);
     phc_dev_pkg::phc_timing_t t = phc_dev_pkg::reset_table(0);
     t.refi_pb = 33;
     t.refwait = 1;
-    t.rcd_rd = 255;
+    t.rfc_pb = continuous ? 1 : 54;
+    t.rcd_rd = continuous ? 81 : 28;
     refcut_phase(continuous ? "refpb_short_window_reads_continuous" : "refpb_short_window_reads", t,
                  1'b0, int'(continuous), continuous, 1'b0, 0);
   endtask
@@ -285,6 +295,7 @@
       "refab_short_window_reads": fork test_refab_short_window_reads(1'b0); join
       "refab_short_window_reads_hot": fork test_refab_short_window_reads(1'b1); join
       "refab_short_window_writes": fork test_refab_short_window_writes(); join
+      "refab_progress_edge_reads": fork test_refab_progress_edge_reads(); join
       "refpb_short_window_reads": fork test_refpb_short_window_reads(1'b0); join
       "refpb_short_window_reads_continuous": fork test_refpb_short_window_reads(1'b1); join
       default: found = 1'b0;

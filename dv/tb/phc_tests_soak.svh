@@ -485,6 +485,7 @@
 
     // the table may be loaded in either refresh mode under the bounds now written
     fit_refresh_start(t, (soak_post + soak_pull) * half - 1);
+    fit_progress(t, soak_post, soak_pull, soak_pd_enabled());
     for (int mode = int'(PHC_REF_ALL_BANK); mode <= int'(PHC_REF_PER_BANK); mode++) begin
       string broken = rule_break(t, mode, soak_post, soak_pull, soak_pd_enabled());
       check(broken == "", $sformatf("soak table of point %0d breaks the %s constraint", table_point,
