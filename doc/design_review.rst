@@ -509,6 +509,32 @@ recorded here in the same form.
        of an inserted entry inside the write queue would shorten both chains without changing a cycle.
      - static timing analysis of the scheduler's synthesis with the routed write queue model (Known issues)
      - open
+   * - D33
+     - Under a legal all-bank table with a short interval (tREFIab 36, REFWAIT 1, tRFCab 4, tRCDRD 40, P 2,
+       pull-in 8) every tick started a claim that force-closed the rows activated since the previous REFab
+       before tRCDRD let their column commands follow, so no read was ever answered. No register
+       constraint related REFWAIT and the interval to tRCD.
+     - high
+     - An all-bank claim whose forced close finds a bank open with no column command since the previous REF
+       is starved and raises the burst depth, and later claims continue with pulled-in REFab so that the
+       next claim comes later. The progress constraints state the window the repaired design needs, and
+       per-bank mode is argued in the interface specification (Refresh bursts, Register constraints).
+     - ``refab_short_window_reads``, ``refab_short_window_reads_hot``, ``refab_short_window_writes``,
+       ``refab_progress_edge_reads``, ``refpb_short_window_reads`` and
+       ``refpb_short_window_reads_continuous``; the refresh proofs (``make formal``)
+     - passes
+   * - D34
+     - The wait bound past the age cap allowed each counted column command a row miss but not its column
+       spacing, so with tCCD_L or tCCD_S of 255 a promoted unit waited past the stated bound, and the
+       specification had lost the re-derived terms that the bound checkers assert.
+     - medium
+     - The bound is derived again with a column spacing for every counted column command and the terms
+       older, reopen, k and g, stated in the interface specification (Wait bound) and asserted by
+       ``a_read_wait`` and ``a_write_wait``.
+     - ``promoted_wait_one_group_ccd_l``, ``promoted_wait_random_ccd_l_per_bank``,
+       ``promoted_wait_random_ccd_s_all_bank``, ``promoted_read_ccd_s_group_stream``,
+       ``promoted_write_behind_read_misses``, ``promoted_read_behind_write_misses``
+     - passes; with tCCD_S above tCCD_L the bound grows with the same-group stream (Known issues)
 
 Registered unit boundaries
 --------------------------
