@@ -1053,7 +1053,8 @@
   // At P of two the claim level is one, so the tick that ends an idle power-down raises a claim.
   // PD.IDLE is drawn again at every load, so that claims land at varying distances from PDE.
   task automatic pw_pd_claim(int target, int all_bank_pull = 0);
-    // mode, pull-in, continuous enable, on, off, tPD at the largest value the debt bound allows
+    // mode, pull-in, continuous enable, on, off, tPD at the largest value that the debt bound and
+    // the progress constraint allow
     int settings[3][6] = '{
         '{int'(PHC_REF_PER_BANK), 0, 0, 2, 1, 0},
         '{int'(PHC_REF_PER_BANK), 2, 1, 1, 0, 0},
@@ -1086,8 +1087,15 @@
       // table and configuration
       closing = (t.ras > t.rtp) ? t.ras : t.rtp;
       if (t.wl + 2 + t.wr > closing) closing = t.wl + 2 + t.wr;
+      // the longest claim both constraints allow, with E its longest term
       if (settings[s][5] != 0) begin
-        t.pd = ((t.refi_ab - 1) >> 1) - 3 - ((t.rp > 2) ? t.rp : 2) - t.rfc_ab - t.xp;
+        int half = (t.refi_ab - 1) >> 1;
+        int ticks = pull + 1;
+        int longest = half - 1;
+        int progress = ticks * half - (ticks - 1) * t.rfc_ab - t.rfc_ab -
+            ((t.rcd_rd > t.rcd_wr) ? t.rcd_rd : t.rcd_wr) + t.refwait;
+        if (progress < longest) longest = progress;
+        t.pd = longest - 2 - ((t.rp > 2) ? t.rp : 2) - t.rfc_ab - t.xp;
         if (t.pd > 255) t.pd = 255;
       end
       if (mode == int'(PHC_REF_PER_BANK)) fit_refresh_start(t, (2 + pull) * ((t.refi_pb - 1) >> 1) - 1);

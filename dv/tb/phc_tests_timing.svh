@@ -552,7 +552,11 @@
       int last = -1;
       int closest = 1 << 20;
       t.rrefd = 1 + v % 2;
-      if (all_bank) t.refi_ab = 240;
+      // the all-bank progress constraint at one tick per claim needs 119 >= 14 + 2 x tRFCab
+      if (all_bank) begin
+        t.refi_ab = 240;
+        t.rfc_ab = 52;
+      end
 
       // the pull-ins after SRX come close together
       timing_log_start();
@@ -771,7 +775,11 @@
       int claims[2];
       int pres = 0;
       t.xs = 30;
-      if (all_bank) t.refi_ab = 240;
+      // the all-bank progress constraint at one tick per claim needs 119 >= 14 + 2 x tRFCab
+      if (all_bank) begin
+        t.refi_ab = 240;
+        t.rfc_ab = 52;
+      end
       timing_load(t, all_bank ? int'(PHC_REF_ALL_BANK) : int'(PHC_REF_PER_BANK), 2, 0, 1'b0,
                   .order(0));
       races = timing_races;
