@@ -504,6 +504,13 @@ Refresh
        ``claim_refpb_rrd_s5_l2``, ``claim_refpb_rrd_s6_l3``, ``claim_refpb_rrd_s7_l1``,
        ``claim_refpb_one_bank_misses``
      - ``cg_ref_command`` (claimed)
+   * - Single units to random rows of random banks with 24 outstanding, where every claim can close a row
+       before its column command: starved all-bank claims and REFab bursts, every read answered within
+       its limit and every written unit read back, with the tables at the progress constraints
+     - ``refab_short_window_reads``, ``refab_short_window_reads_hot``, ``refab_short_window_writes``,
+       ``refab_progress_edge_reads``, ``refpb_short_window_reads``,
+       ``refpb_short_window_reads_continuous``, ``refpb_claimed_window_reads``
+     - ``cg_ref_burst``
    * - Continuous mode with hysteresis
      - ``refresh_counters_match``
      - ``cg_ref_cont``
@@ -547,7 +554,8 @@ power-down, long before the claim level of 7. The tests ``pd_claim_point0``, ``p
 ``pd_claim_point2`` set P to 2, so the claim level is one and the tick that takes the debt to one during an
 idle power-down raises a claim, which ends it. Each runs three configurations at its point: per-bank with a
 pull-in bound of 0, per-bank with a pull-in bound of 2 and continuous mode at ON 1 and OFF 0, and all-bank
-with a pull-in bound of 0 and tPD at the largest value the all-bank debt bound allows. Each configuration is
+with a pull-in bound of 0 and tPD at the largest value that the all-bank debt bound and progress constraint
+allow (the progress constraint binds at point 2 only, with tPD 137). Each configuration is
 loaded eight times with a new PD.IDLE, and each load is followed by traffic and an idle span of about four
 power-down residencies. The flag is high in every other idle span, and PD.IDLE is then drawn just below the
 time the debt takes to reach one, so that claims arrive within tPD of PDE. The testbench takes the claims from
@@ -602,6 +610,9 @@ in all-bank mode), and its REFWAIT is over at S + REFWAIT.
        refresh and claims).
    * - Claim mask
      - A per-bank claim shows more than one bank, or an all-bank claim not every bank.
+   * - Burst spacing
+     - A further REFab of an all-bank claim follows the REFab before it by other than tRFCab, with tRFCab
+       of two or more and no hold or row command of the power unit in between.
 
 Any PRE or PREA that closes the bank counts as its close. The checker counts, per pseudo-channel, the
 claims, the claims with a row hit to an open claimed bank queued in the last REFWAIT cycle, the closes
@@ -630,6 +641,23 @@ power unit. The directed tests take these counts as their stimulus checks:
        either kind.
 
 The gate-level build leaves the checker out, as it does the bound checkers.
+
+The refresh-cut tests (``refab_*`` and ``refpb_*`` above) run at point 0 with P of 2, so that every tick
+raises a claim, and with a tRCDRD or tRCDWR that a claim can cut. Each table meets every register
+constraint, the progress constraint of its mode at or near its edge. A read must be answered within
+
+  48 + SCH_AGE.CAP + (a + 1) × (W + 2 × C) + n × C cycles,
+
+where a is the number of reads of its pseudo-channel accepted before it and not yet answered, n the
+number of REFs on that pseudo-channel from the acceptance of the oldest of them to the answer, W the read
+bound past the age cap without its claims (Interface specification, Wait bound), and C the claim term plus
+the reopening of a row, max(tRP, tRC) + max(tRRD_L, tFAW) + max(tRCDRD, tRCDWR). Where the test writes,
+W counts each of 32 writes that the read can wait on as a row miss of each kind with both turnarounds and
+both column spacings, which covers the specification's terms for them. The read waits for its
+age to reach the cap, then at most once for each read ahead of it as the oldest of its queue, then for
+itself. The 48 cycles cover the front end and the return path, which the specification does not time, at
+one cycle per outstanding unit. Every all-bank test must see at least one further REFab of a burst. A hang
+is caught by the testbench watchdog, which fails a test after 20,000 cycles without AXI progress.
 
 The tests ``claim_refpb_rrd_*``, ``claim_refpb_one_bank_misses``, ``claim_refab_act_trfc1`` and
 ``claim_refpb_act_trfc1`` also measure every claim from its first cycle in the claim mask to the REF that

@@ -189,10 +189,11 @@
     refcut_step(label);
   endtask
 
-  // One phase at point 0: the given table, P 2, pull-in 8 and power-down off. Continuous mode,
-  // where enabled, runs from a debt of 1 down to the pull-in bound.
+  // One phase at point 0: the given table, with tXS and tMRD shortened where the refresh start
+  // needs it, P 2 and power-down off. Continuous mode, where enabled, runs from a debt of 1 down to
+  // the pull-in bound.
   task automatic refcut_phase(string label, phc_dev_pkg::phc_timing_t t, bit all_bank, int order,
-                              bit continuous, bit hot, int write_pct);
+                              int pull, bit continuous, bit hot, int write_pct);
     int mode = all_bank ? int'(PHC_REF_ALL_BANK) : int'(PHC_REF_PER_BANK);
     bit [31:0] first[2][5];
     bit [31:0] last[2][5];
@@ -203,10 +204,11 @@
     backpressure(0, 100);
     temp_hot = hot;
     program_table(0, t);
-    set_refresh(mode, order, REFCUT_POST, REFCUT_PULL, int'(continuous), 1, -REFCUT_PULL);
+    fit_table_srx(0, mode, REFCUT_POST, pull);
+    set_refresh(mode, order, REFCUT_POST, pull, int'(continuous), 1, -pull);
     dev_refresh_cfg(mode, REFCUT_POST);
     switch_point(0);
-    check_rules(label, mode, REFCUT_POST, REFCUT_PULL, 1'b0, int'(continuous), 1, -REFCUT_PULL);
+    check_rules(label, mode, REFCUT_POST, pull, 1'b0, int'(continuous), 1, -pull);
     t = sched_table();
     refcut_begin(t, all_bank, write_pct != 0);
     $display("%s: table %p, order %0d, continuous mode %0d, temperature flag %0d", label, t, order,
@@ -242,7 +244,7 @@
              label, refcut_checked, refcut_longest, refcut_least_slack, refcut_least_text, bursts);
     if (all_bank)
       check(bursts > 0, $sformatf("%s: no REFab burst, so no claim was starved", label));
-    sched_debt_bounds(label, REFCUT_POST, REFCUT_PULL);
+    sched_debt_bounds(label, REFCUT_POST, pull);
     check(refcut_open.size() == 0, $sformatf("%s: %0d reads not answered", label,
                                              refcut_open.size()));
     check(u_dev0.ref_count_checked != 0 && u_dev1.ref_count_checked != 0, $sformatf(
@@ -250,8 +252,8 @@
     temp_hot = 1'b0;
   endtask
 
-  // The reset table with tREFIab 36, REFWAIT 1, tRFCab 4. Debt bound 17 > 1 + 7 + 3 + 4 + 1 = 16, start
-  // 90 + 8 x 5 < 10 x 17, progress 9 x 17 = 153 >= 16 + 8 x 4 + 4 + tRCD - 1 up to tRCD 102.
+  // Debt bound 17 > 1 + 7 + 3 + 4 + 1 = 16, start 90 + 8 x 5 < 10 x 17, and progress
+  // 9 x 17 = 153 >= 16 + 8 x 4 + 4 + tRCD - 1, which holds up to tRCD 102.
   function automatic phc_dev_pkg::phc_timing_t refcut_all_bank_table(int rcd_rd, int rcd_wr);
     phc_dev_pkg::phc_timing_t t = phc_dev_pkg::reset_table(0);
     t.refi_ab = 36;
@@ -264,17 +266,17 @@
 
   task automatic test_refab_short_window_reads(bit hot);
     refcut_phase(hot ? "refab_short_window_reads_hot" : "refab_short_window_reads",
-                 refcut_all_bank_table(40, 3), 1'b1, 0, 1'b0, hot, 0);
+                 refcut_all_bank_table(40, 3), 1'b1, 0, REFCUT_PULL, 1'b0, hot, 0);
   endtask
 
   task automatic test_refab_progress_edge_reads();
-    refcut_phase("refab_progress_edge_reads", refcut_all_bank_table(102, 3), 1'b1, 0, 1'b0, 1'b1,
-                 0);
+    refcut_phase("refab_progress_edge_reads", refcut_all_bank_table(102, 3), 1'b1, 0, REFCUT_PULL,
+                 1'b0, 1'b1, 0);
   endtask
 
   task automatic test_refab_short_window_writes();
-    refcut_phase("refab_short_window_writes", refcut_all_bank_table(3, 40), 1'b1, 0, 1'b0, 1'b0,
-                 REFCUT_WRITE_PCT);
+    refcut_phase("refab_short_window_writes", refcut_all_bank_table(3, 40), 1'b1, 0, REFCUT_PULL,
+                 1'b0, 1'b0, REFCUT_WRITE_PCT);
   endtask
 
   // Debt bound 16 > 8 + 3 + 3 + 1 = 15, recovery tRFCpb < 5 x 16, start 130 < 10 x 16, progress
@@ -286,7 +288,17 @@
     t.rfc_pb = continuous ? 1 : 54;
     t.rcd_rd = continuous ? 81 : 28;
     refcut_phase(continuous ? "refpb_short_window_reads_continuous" : "refpb_short_window_reads", t,
-                 1'b0, int'(continuous), continuous, 1'b0, 0);
+                 1'b0, int'(continuous), REFCUT_PULL, continuous, 1'b0, 0);
+  endtask
+
+  // With no pull-in every REFpb is claimed. Recovery 54 < 13 x 16, start tXS + 8 x tMRD < 2 x 16
+  // once shortened, progress 14 x 16 = 224 >= 15 + 54 + 156 - 1, met exactly by tRCDRD 156.
+  task automatic test_refpb_claimed_window_reads();
+    phc_dev_pkg::phc_timing_t t = phc_dev_pkg::reset_table(0);
+    t.refi_pb = 33;
+    t.refwait = 1;
+    t.rcd_rd = 156;
+    refcut_phase("refpb_claimed_window_reads", t, 1'b0, 0, 0, 1'b0, 1'b0, 0);
   endtask
 
   task automatic refcut_tests(string name, output bit found);
@@ -296,6 +308,7 @@
       "refab_short_window_reads_hot": fork test_refab_short_window_reads(1'b1); join
       "refab_short_window_writes": fork test_refab_short_window_writes(); join
       "refab_progress_edge_reads": fork test_refab_progress_edge_reads(); join
+      "refpb_claimed_window_reads": fork test_refpb_claimed_window_reads(); join
       "refpb_short_window_reads": fork test_refpb_short_window_reads(1'b0); join
       "refpb_short_window_reads_continuous": fork test_refpb_short_window_reads(1'b1); join
       default: found = 1'b0;
