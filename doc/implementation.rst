@@ -269,7 +269,7 @@ looks ahead and the power unit registers its decisions.
 On the current RTL, with a driving cell and a load on every port, the target gives every unit but the two
 queues positive slack: the scheduler +135.9 ps, from ``phc_fe_rq_valid`` to the link of a write queue entry,
 the read return path +714.9 ps, the tracker +171.4 ps, from ``phc_btt_mrs_ok`` to ``phc_btt_refab_ok``, the
-front end +632.0 ps, the register file +585.8 ps, the power unit +648.6 ps and the refresh engine +86.1 ps,
+front end +632.0 ps, the register file +585.8 ps, the power unit +648.6 ps and the refresh engine +154.2 ps,
 from ``phc_ref_target_q`` to ``phc_ref_req_ba``. Through the batch turn, from the queues' progress flags to
 the column enable and on into both queues, at least 280 ps remain in the scheduler's run.
 
@@ -653,11 +653,12 @@ decision is registered.
 Layout runs
 ~~~~~~~~~~~
 
-Every run below is of the current RTL. The refresh engine's first run,
+Every run below is of RTL that the current tree holds. The refresh engine's first run,
 under the earlier split in which its outputs held the hold allowance, missed hold by 152.2 ps at every one
 of its 51 outputs. No delay fits an output window that must end 450 ps after the edge at the slow corner and
 not before 275 ps at the fast corner, so the receivers now take that allowance. Its second run passes every
-criterion. The tracker's first run missed setup by 6.3 ps at six outputs, whose path from flop to port had
+criterion, and so does its run on the RTL with refresh bursts, whose column-bus input it adds (+38.9 ps
+setup, +6.9 ps hold, 2,309 cells). The tracker's first run missed setup by 6.3 ps at six outputs, whose path from flop to port had
 the clock tree (172 ps), the flop and its output inverter (143 ps) and a port buffer (41 ps). Without the
 port buffer its second run passes.
 

@@ -24,7 +24,7 @@ The design is hand-written Verilog-2005 with a class-based SystemVerilog testben
 | Address mapping in two modes with a programmable XOR bank hash | built, tested at the top level |
 | First-ready oldest-first scheduling, age cap with promotion, read/write batching with a minimum batch, bank-group interleave | built, tested at the top level, queue order proved at small sizes |
 | Bank and timing tracker for every timing parameter of the active table | built, unit testbench, every spacing checked by the device model at the top level |
-| All-bank and per-bank refresh, postpone and pull-in, idle-first or fixed order, forced close, continuous mode, temperature halving | built, tested at the top level, proved in SymbiYosys at small sizes |
+| All-bank and per-bank refresh, postpone and pull-in, idle-first or fixed order, forced close, refresh bursts after starved claims, continuous mode, temperature halving | built, tested at the top level, proved in SymbiYosys at small sizes |
 | Three frequency points, frequency switch through self-refresh, idle power-down | built, tested at the top level |
 | APB register file and register header (`sw/phc_regs.h`) | built, tested at the top level |
 
@@ -91,12 +91,12 @@ Peak is one 512-bit R beat per cycle.
 | line and branch coverage of `rtl/`, over Verilator's coverage points (1,265 line and 424 branch points) | 90% each | 99.1% line, 98.3% branch | `make coverage` |
 | cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 289 of 300 hit, 11 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
-| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | +186.2 ps, from a scheduler's row bus bank register to its read queue's older-hit flags; the ACT row-hit broadcast +525.2 ps | `make synth` |
-| worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | every unit but the two queues positive on the current RTL with a driving cell and load on every port: scheduler +135.9 ps, read return path +714.9, tracker +171.4, front end +632.0, register file +585.8, power unit +648.6, refresh engine +86.1. The queues, timed with their shares of the scheduler's slack, miss: read queue -91.7, write queue -21.7 (Known issues). The target also fails on every path from an input port to an output port without a flop, and 29 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
+| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | +186.2 ps on 94057c4, the RTL before the refresh bursts, from a scheduler's row bus bank register to its read queue's older-hit flags; the ACT row-hit broadcast +525.2 ps | `make synth` |
+| worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | every unit but the two queues positive on the current RTL with a driving cell and load on every port: scheduler +135.9 ps, read return path +714.9, tracker +171.4, front end +632.0, register file +585.8, power unit +648.6, refresh engine +154.2 (with the refresh bursts). The queues, timed with their shares of the scheduler's slack, miss: read queue -91.7, write queue -21.7 (Known issues). The target also fails on every path from an input port to an output port without a flop, and 29 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
 | cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 281,661 and 23,520 | `make synth` |
 | flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,300, on the RTL before the unit boundaries were registered (not run since) | `make flops` |
-| synthesized netlist, one top-level test | passes | passes on the netlist of the current RTL (`smoke` seed 1, 11 checks, 67,108 cycles) | `make gate-sim` |
-| synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (135 s), on the netlist of the current RTL | `make gate-x` |
+| synthesized netlist, one top-level test | passes | passes on the netlist of 94057c4, the RTL before the refresh bursts (`smoke` seed 1, 11 checks, 67,108 cycles) | `make gate-sim` |
+| synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (135 s), on the netlist of 94057c4, the RTL before the refresh bursts | `make gate-x` |
 
 Wall time in seconds of each `make ci` stage, from `.ci/run` in a fresh clone with an empty HOME (Verification
 plan, Regression run). The first five stages run side by side, so the total is less than their sum. CI aims
@@ -110,15 +110,14 @@ at 30 minutes on eight cores and must stay within 80 on two.
 ### Layout
 
 Every unit is laid out on its own at 3.0 ns with the port budgets between units (Synthesis and layout,
-Layout and Layout runs). The RTL of every run below is that of the current tree, which has not changed since
-94057c4 (the front end's, read return path's, register file's and power unit's not since c8b1a38). Each row
+Layout and Layout runs). The refresh engine's row is of the current RTL, with the refresh bursts of c2b0a55. Every other row is of RTL that the current tree still holds, unchanged since 94057c4 (the front end's, read return path's, register file's and power unit's since c8b1a38). Each row
 is a unit's last completed run and names the commit whose flow configuration and constraints it ran with. A
 unit that missed twice is listed with the figures of both runs in the known issues.
 
 | unit | top module | configuration | cells | flops | area (um^2) | utilization | setup WC (ps) | hold BC (ps) | routing DRC | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | front end | `phc_fe` | 7027836 | 18,707 | 1,057 | 5,874.2 | 21.8% | -29.0 (miss) | +3.1 | 0 | `make pnr PHC_UNIT=phc_fe` |
-| refresh engine (one) | `phc_ref` | da1e680 | 2,188 | 126 | 223.6 | 54.2% | +34.1 | +5.6 | 0 | `make pnr PHC_UNIT=phc_ref` |
+| refresh engine (one) | `phc_ref` | c2b0a55 | 2,309 | 135 | 240.0 | 52.6% | +38.9 | +6.9 | 0 | `make pnr PHC_UNIT=phc_ref` |
 | frequency and power unit | `phc_fpu` | 6719ff7 | 11,044 | 556 | 1,090.6 | 59.9% | +16.0 | +6.2 | 0 | `make pnr PHC_UNIT=phc_fpu` |
 | register file | `phc_regs` | 6719ff7 | 16,403 | 1,394 | 1,786.7 | 47.0% | +97.3 | +6.4 | 0 | `make pnr PHC_UNIT=phc_regs` |
 | bank and timing tracker (one) | `phc_btt` | 7a10733 | 14,974 | 1,993 | 1,903.2 | 47.1% | +8.6 | +4.9 | 0 | `make pnr PHC_UNIT=phc_btt` |
