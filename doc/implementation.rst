@@ -168,13 +168,13 @@ The last run, on the current RTL, gave the cells and flops of each unit below. T
      - Cells
      - Flops
    * - scheduler (both)
-     - 205,429
+     - 205,964
      - 10,966
    * - read return path
      - 29,680
      - 5,284
    * - tracker (both)
-     - 22,362
+     - 22,385
      - 3,986
    * - register file
      - 8,565
@@ -186,15 +186,13 @@ The last run, on the current RTL, gave the cells and flops of each unit below. T
      - 4,486
      - 556
    * - refresh engine (both)
-     - 2,795
-     - 252
+     - 3,022
+     - 270
 
-The worst slack is +186.2 ps, from the row bus bank register of a scheduler to the older-hit flags of its
-read queue, where the update from the bus command meets the hit comparison of every entry. The worst path
-of the scheduler alone, +249.0 ps, runs from a write queue entry's bank to the empty flag. The ACT row-hit
-broadcast from the row bus registers into the queue flags has +525.2 ps, and the bus registers into the
-tracker's readiness +2,215.8 ps. Every other unit keeps more than 1,000 ps. The whole design has 281,661
-cells and 23,520 flops.
+The worst slack is +249.0 ps, from a write queue entry's bank to the empty flag of its scheduler. The
+ACT row-hit broadcast from the row bus registers into the queue flags has +509.1 ps, and the bus registers
+into the tracker's readiness +2,228.8 ps. Every other unit keeps more than 980 ps. The whole design has
+282,446 cells and 23,538 flops.
 
 Unit timing before layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
