@@ -313,10 +313,11 @@ module phc_sch_queue #(
   wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_has;
   assign {phc_sch_q_bank_has, phc_sch_q_col_seen} = bank_seen(phc_sch_q_col_hot);
 
-  // a promoted head bars the younger entries of its bank, and both cases are masked ahead of the
-  // promotion flag, which only chooses between them
-  wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_promo = phc_sch_q_bank_has &
-      ~({PHC_NUM_BANK{!phc_sch_q_col_base[0]}} & phc_sch_q_bank_hot[0+:PHC_NUM_BANK]);
+  // A promoted head bars the younger entries of its bank, and once its row is open every younger
+  // entry, so that no column command restarts the spacing it waits for. Both cases are masked ahead of
+  // the promotion flag, which only chooses between them.
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_promo = phc_sch_q_col_base[0] ?
+      phc_sch_q_bank_hot[0+:PHC_NUM_BANK] : phc_sch_q_bank_has & ~phc_sch_q_bank_hot[0+:PHC_NUM_BANK];
   wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_far;
   genvar g;
   generate
