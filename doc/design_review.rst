@@ -529,12 +529,25 @@ recorded here in the same form.
        specification had lost the re-derived terms that the bound checkers assert.
      - medium
      - The bound is derived again with a column spacing for every counted column command and the terms
-       older, reopen, k and g, stated in the interface specification (Wait bound) and asserted by
+       older, reopen and k, stated in the interface specification (Wait bound) and asserted by
        ``a_read_wait`` and ``a_write_wait``.
      - ``promoted_wait_one_group_ccd_l``, ``promoted_wait_random_ccd_l_per_bank``,
        ``promoted_wait_random_ccd_s_all_bank``, ``promoted_read_ccd_s_group_stream``,
        ``promoted_write_behind_read_misses``, ``promoted_read_behind_write_misses``
-     - passes; with tCCD_S above tCCD_L the bound grows with the same-group stream (Known issues)
+     - passes
+   * - D35
+     - With tCCD_S above tCCD_L (tCCD_L 2, tCCD_S 13, SCH_AGE.CAP 1), younger row hits of one bank group
+       followed each other at tCCD_L and each restarted the tCCD_S that a promoted unit of another group
+       needed, so the promoted read or write took its column command only after the stream stopped, and the
+       wait bound covered this only with a count taken from the stream.
+     - high
+     - While a promoted unit's row is open and tCCD_S is above tCCD_L, no younger unit of its queue takes
+       a column command to another bank group, so its column command follows within its own row and
+       spacing times (Interface specification, Age cap). The count of same-group distances left the wait
+       bound and its checkers.
+     - ``promoted_read_behind_other_group_stream``, ``promoted_write_behind_other_group_stream``;
+       ``a_read_wait`` and ``a_write_wait`` in every test
+     - passes
 
 Registered unit boundaries
 --------------------------

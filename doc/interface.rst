@@ -680,7 +680,7 @@ Scheduling
 Each pseudo-channel keeps its units in a read queue of 64 and a write queue of 32 and serves them in
 batches, either reads or writes. In a batch, the column command goes to the oldest unit of the batch
 whose row is open and whose timing allows it, and units in a bank group other than that of the last column
-command go first. The row command goes to the oldest unit of the batch, among those that do not wait for a
+command go first. A promoted unit bars younger units of its queue (see `Age cap`_). The row command goes to the oldest unit of the batch, among those that do not wait for a
 queued write, whose ACT or PRE the bank state and timing allow. A PRE is issued only to a bank to which no
 row hit of either queue is queued, apart from the PRE of a promoted unit (see `Age cap`_). A unit of the
 other queue can take an ACT when no unit of the batch needs a row command. The batch turns to writes at the
@@ -712,6 +712,8 @@ The age of a queued unit counts the cycles since it entered its queue, at any le
 oldest unit of a queue has an age of at least SCH_AGE.CAP, it is promoted:
 
 * no younger unit of that queue takes a column command to its bank,
+* while its row is open, it is not linked to a queued write and tCCD_S is above tCCD_L, no younger unit
+  of that queue takes a column command to another bank group,
 * its precharge waits only for row hits of the other queue that entered before it,
 * a batch of the other queue turns to its queue after at least MIN_BATCH column commands,
 * a batch of its own queue in which no promoted unit has yet taken a column command turns for the other
@@ -766,11 +768,11 @@ With every value taken from the active table and configuration, the terms are:
 The waits are at most
 
 * read: (MIN_BATCH + 1) × (miss_RD + miss_WR + 2 × col) + turn + k × older + miss_RD + 2 × col + exit +
-  5 + return + n × (claim + reopen) + g,
+  5 + return + n × (claim + reopen),
 * write: (MIN_BATCH + 1) × (miss_RD + miss_WR + 2 × col) + turn + k × older + miss_WR + 2 × col + exit +
-  5 + return + n × (claim + reopen) + g.
+  5 + return + n × (claim + reopen).
 
-Three counts are taken from the wait itself:
+Two counts are taken from the wait itself:
 
 .. list-table::
    :header-rows: 1
@@ -785,11 +787,6 @@ Three counts are taken from the wait itself:
    * - n
      - The REFab and REFpb commands issued during the wait, plus two. One covers a refresh running at its
        start and one a claim still running at its end.
-   * - g
-     - The sum of the distances from each column command issued during the wait to the column command
-       before it, taken only where both are reads or both are writes, both go to the same bank group and
-       they are fewer than tCCD_S cycles apart. Same-group column commands are at least tCCD_L apart, so
-       g is zero when tCCD_S is at most tCCD_L.
 
 The bound holds for every MIN_BATCH from 0 to 63 and for all traffic. The derivation is given for a read
 and holds for a write with the queues exchanged.
@@ -811,14 +808,13 @@ MIN_BATCH + 1 column commands, and the read batch after it holds the read until 
 two batches give the first term and one turn in each direction.
 
 Once the read's row is open and tRCDRD has passed, no younger read of its own bank group goes first,
-because it waits for the same spacing and the read is older. Younger reads of other bank groups can go
-while the read still waits for tCCD_L after the last read of its own group. The read follows the last of
-them after tCCD_S, as the oldest unit in a bank group other than that of the last column command, so its
-column command comes at most tCCD_L + tCCD_S after its row is ready, and within miss_RD + 2 × col in all.
-When tCCD_S exceeds tCCD_L, younger row hits of one other bank group can follow each other at tCCD_L, and
-each of them restarts the tCCD_S that the read needs, for as long as such hits arrive. Each of these
-column commands follows the one before it in the same bank group by fewer than tCCD_S cycles, so the
-delay they add is at most g. The same holds for every promoted write that the read waits on.
+because it waits for the same spacing and the read is older. When tCCD_S is at most tCCD_L, younger reads
+of other bank groups can go while the read still waits for tCCD_L after the last read of its own group,
+and the read follows the last of them after tCCD_S, as the oldest unit in a bank group other than that of
+the last column command. When tCCD_S is above tCCD_L, no younger read of another bank group takes a column
+command while the read's row is open. Either way its column command comes at most tCCD_L + tCCD_S after
+its row is ready, and within miss_RD + 2 × col in all. The same holds for every promoted write that the
+read waits on.
 
 The read waits on writes only through the writes counted in k, and new writes enter after it and never join
 them. Each write in k costs at most the term older. The oldest write entered before the read, which is the

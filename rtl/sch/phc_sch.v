@@ -272,7 +272,7 @@ module phc_sch (
   wire [WQ_CNT_W-1:0] phc_sch_wq_count_q;
   wire [WQ_CNT_W-1:0] phc_sch_wq_count_d;
 
-  // registered "parameter above one cycle" flags of the active table
+  // registered flags of the active table: parameters above one cycle, and tCCD_S above tCCD_L
   reg phc_sch_ccds_long_q;
   reg phc_sch_ccdl_long_q;
   reg phc_sch_rrds_long_q;
@@ -287,6 +287,10 @@ module phc_sch (
   reg phc_sch_mrd_long_q;
   reg phc_sch_xp_long_q;
   reg phc_sch_xs_long_q;
+  reg phc_sch_ccds_over_q;
+
+  wire [PHC_T_CCDS_W-1:0] phc_sch_ccds = phc_fpu_tbl[PHC_T_CCDS_LSB+:PHC_T_CCDS_W];
+  wire [PHC_T_CCDL_W-1:0] phc_sch_ccdl = phc_fpu_tbl[PHC_T_CCDL_LSB+:PHC_T_CCDL_W];
 
   // the table changes only at a configuration load with both buses idle, so the flags may trail it
   always @(posedge clk or negedge rst_n) begin
@@ -305,6 +309,7 @@ module phc_sch (
       phc_sch_mrd_long_q   <= 1'b1;
       phc_sch_xp_long_q    <= 1'b1;
       phc_sch_xs_long_q    <= 1'b1;
+      phc_sch_ccds_over_q  <= 1'b1;
     end else begin
       phc_sch_ccds_long_q  <= |phc_fpu_tbl[PHC_T_CCDS_LSB+1+:PHC_T_CCDS_W-1];
       phc_sch_ccdl_long_q  <= |phc_fpu_tbl[PHC_T_CCDL_LSB+1+:PHC_T_CCDL_W-1];
@@ -320,6 +325,7 @@ module phc_sch (
       phc_sch_mrd_long_q   <= |phc_fpu_tbl[PHC_T_MRD_LSB+1+:PHC_T_MRD_W-1];
       phc_sch_xp_long_q    <= |phc_fpu_tbl[PHC_T_XP_LSB+1+:PHC_T_XP_W-1];
       phc_sch_xs_long_q    <= |phc_fpu_tbl[PHC_T_XS_LSB+1+:PHC_T_XS_W-1];
+      phc_sch_ccds_over_q  <= phc_sch_ccds > phc_sch_ccdl;
     end
   end
 
@@ -571,6 +577,7 @@ module phc_sch (
       .phc_sch_q_col_enable(phc_sch_col_allowed && !phc_sch_batch),
       .phc_sch_q_col_ok(phc_sch_rd_col_ok),
       .phc_sch_q_last_bg(phc_sch_last_bg_q),
+      .phc_sch_q_ccd_s_over(phc_sch_ccds_over_q),
       .phc_sch_q_promo(phc_sch_rq_over_q),
       .phc_sch_q_promo_pre_ok(phc_sch_promo_rd_pre),
       .phc_sch_q_act_ok(phc_sch_act_ok),
@@ -645,6 +652,7 @@ module phc_sch (
       .phc_sch_q_col_enable(phc_sch_col_allowed && phc_sch_batch),
       .phc_sch_q_col_ok(phc_sch_wr_col_ok),
       .phc_sch_q_last_bg(phc_sch_last_bg_q),
+      .phc_sch_q_ccd_s_over(phc_sch_ccds_over_q),
       .phc_sch_q_promo(phc_sch_wq_over_q),
       .phc_sch_q_promo_pre_ok(phc_sch_promo_wr_pre),
       .phc_sch_q_act_ok(phc_sch_act_ok),

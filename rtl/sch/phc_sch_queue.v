@@ -18,6 +18,7 @@ module phc_sch_queue #(
     phc_sch_q_col_enable,
     phc_sch_q_col_ok,
     phc_sch_q_last_bg,
+    phc_sch_q_ccd_s_over,
     phc_sch_q_promo,
     phc_sch_q_promo_pre_ok,
     phc_sch_q_act_ok,
@@ -103,6 +104,7 @@ module phc_sch_queue #(
   input wire phc_sch_q_col_enable;
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_col_ok;
   input wire [PHC_BG_W-1:0] phc_sch_q_last_bg;
+  input wire phc_sch_q_ccd_s_over;
   input wire phc_sch_q_promo;
   input wire phc_sch_q_promo_pre_ok;
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_act_ok;
@@ -313,19 +315,24 @@ module phc_sch_queue #(
   wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_has;
   assign {phc_sch_q_bank_has, phc_sch_q_col_seen} = bank_seen(phc_sch_q_col_hot);
 
-  // A promoted head bars the younger entries of its bank, and once its row is open every younger
-  // entry, so that no column command restarts the spacing it waits for. Both cases are masked ahead of
-  // the promotion flag, which only chooses between them.
-  wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_promo = phc_sch_q_col_base[0] ?
-      phc_sch_q_bank_hot[0+:PHC_NUM_BANK] : phc_sch_q_bank_has & ~phc_sch_q_bank_hot[0+:PHC_NUM_BANK];
   wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_far;
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_head_group;
   genvar g;
   generate
     for (g = 0; g < PHC_NUM_BANK; g = g + 1) begin : g_bank
       localparam [PHC_BANK_W-1:0] BANK = g;
       assign phc_sch_q_bank_far[g] = BANK[PHC_BANK_W-1-:PHC_BG_W] != phc_sch_q_last_bg;
+      assign phc_sch_q_head_group[g] = BANK[PHC_BANK_W-1-:PHC_BG_W] ==
+          phc_sch_q_bank_q[PHC_BANK_W-1-:PHC_BG_W];
     end
   endgenerate
+
+  // A promoted head bars the younger entries of its bank. With tCCD_S above tCCD_L, a head whose row is
+  // open also bars the other bank groups, whose column commands at tCCD_L would each restart the tCCD_S
+  // it waits for. Both cases are masked ahead of the promotion flag, which only chooses between them.
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_promo = phc_sch_q_col_base[0] ?
+      phc_sch_q_bank_has & (phc_sch_q_head_group | {PHC_NUM_BANK{!phc_sch_q_ccd_s_over}}) :
+      phc_sch_q_bank_has & ~phc_sch_q_bank_hot[0+:PHC_NUM_BANK];
   wire [PHC_NUM_BANK-1:0] phc_sch_q_ready_base = phc_sch_q_bank_has & phc_sch_q_col_ok;
   wire [PHC_NUM_BANK-1:0] phc_sch_q_ready_promo = phc_sch_q_bank_promo & phc_sch_q_col_ok;
   wire [PHC_NUM_BANK-1:0] phc_sch_q_pref_base = phc_sch_q_ready_base & phc_sch_q_bank_far;

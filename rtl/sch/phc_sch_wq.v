@@ -13,6 +13,7 @@ module phc_sch_wq (
     phc_sch_q_col_enable,
     phc_sch_q_col_ok,
     phc_sch_q_last_bg,
+    phc_sch_q_ccd_s_over,
     phc_sch_q_promo,
     phc_sch_q_promo_pre_ok,
     phc_sch_q_act_ok,
@@ -96,6 +97,7 @@ module phc_sch_wq (
   input wire phc_sch_q_col_enable;
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_col_ok;
   input wire [PHC_BG_W-1:0] phc_sch_q_last_bg;
+  input wire phc_sch_q_ccd_s_over;
   input wire phc_sch_q_promo;
   input wire phc_sch_q_promo_pre_ok;
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_act_ok;
@@ -175,6 +177,7 @@ module phc_sch_wq (
       .phc_sch_q_col_enable(phc_sch_q_col_enable),
       .phc_sch_q_col_ok(phc_sch_q_col_ok),
       .phc_sch_q_last_bg(phc_sch_q_last_bg),
+      .phc_sch_q_ccd_s_over(phc_sch_q_ccd_s_over),
       .phc_sch_q_promo(phc_sch_q_promo),
       .phc_sch_q_promo_pre_ok(phc_sch_q_promo_pre_ok),
       .phc_sch_q_act_ok(phc_sch_q_act_ok),
