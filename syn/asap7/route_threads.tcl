@@ -1,0 +1,1 @@
+set_thread_count $::env(PHC_ROUTE_THREADS)
