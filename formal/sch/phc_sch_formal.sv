@@ -33,8 +33,7 @@ module phc_sch_formal #(
     input logic        phc_frm_other_head_issue,
     input logic [11:0] phc_frm_age_cap,
     input logic [15:0] phc_frm_claim,
-    input logic [15:0] phc_frm_force,
-    input logic [15:0] phc_frm_other_queue_hit
+    input logic [15:0] phc_frm_force
 );
 
   localparam integer CNT_W = SLOT_W + 1;
@@ -94,7 +93,6 @@ module phc_sch_formal #(
       .phc_sch_q_age_cap        (phc_frm_age_cap),
       .phc_sch_q_claim          (phc_frm_claim),
       .phc_sch_q_force          (phc_frm_force),
-      .phc_sch_q_other_queue_hit(phc_frm_other_queue_hit),
       .phc_sch_q_col_valid      (phc_frm_col_valid),
       .phc_sch_q_col_bank       (phc_frm_col_bank),
       .phc_sch_q_col_row        (phc_frm_col_row),
@@ -115,18 +113,19 @@ module phc_sch_formal #(
       .phc_sch_q_head_ts_q      (),
       .phc_sch_q_second_ts_q    (),
       .phc_sch_q_second_old     (),
-      .phc_sch_q_head_issue     (),
+      .phc_sch_q_head_pick      (),
       .phc_sch_q_over_q         (),
       .phc_sch_q_older_hit_q    (),
-      .phc_sch_q_search_hit     (),
+      .phc_sch_q_search_link    (),
       .phc_sch_q_search_slot    (),
       .phc_sch_q_hit_ge1        (),
       .phc_sch_q_hit_ge2        (),
       .phc_sch_q_queue_hit      (),
       .phc_sch_q_busy_d         (),
-      .phc_sch_q_progress       (),
-      .phc_sch_q_count_q        (phc_frm_count),
-      .phc_sch_q_count_d        ()
+      .phc_sch_q_progress_head  (),
+      .phc_sch_q_progress_hit   (),
+      .phc_sch_q_progress_miss  (),
+      .phc_sch_q_count_q        (phc_frm_count)
   );
 
   // ghost record per slot: queued, the slots queued before it, its fields, and whether it still

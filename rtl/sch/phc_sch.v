@@ -152,6 +152,8 @@ module phc_sch (
   // batch state, 1 = writes, and the batch of this cycle's pick
   reg phc_sch_batch_q;
   wire phc_sch_batch;
+  wire phc_sch_rq_col_enable;
+  wire phc_sch_wq_col_enable;
   reg [PHC_C_MIN_BATCH_W-1:0] phc_sch_batch_cnt_q;
   reg phc_sch_promo_done_q;
   reg [PHC_BG_W-1:0] phc_sch_last_bg_q;
@@ -243,19 +245,20 @@ module phc_sch (
   wire [TS_W-1:0] phc_sch_wq_second_ts_q;
   wire phc_sch_rq_second_old;
   wire phc_sch_wq_second_old;
+  wire phc_sch_rq_head_pick;
+  wire phc_sch_wq_head_pick;
   wire phc_sch_rq_head_issue;
   wire phc_sch_wq_head_issue;
   wire phc_sch_rq_over_q;
   wire phc_sch_wq_over_q;
   wire [PHC_NUM_BANK-1:0] phc_sch_rq_older_hit_q;
   wire [PHC_NUM_BANK-1:0] phc_sch_wq_older_hit_q;
-  wire phc_sch_wq_search_hit;
+  wire phc_sch_wq_search_link;
   wire [PHC_WSLOT_W-1:0] phc_sch_wq_search_slot;
-  // observed by the bound checker or unused in one queue instance
+  // unused in one queue instance
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [RQ_CNT_W-1:0] phc_sch_rq_count_q;
   wire phc_sch_wq_head_link;
-  wire phc_sch_rq_search_hit;
+  wire phc_sch_rq_search_link;
   wire [PHC_WSLOT_W-1:0] phc_sch_rq_search_slot;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [PHC_NUM_BANK-1:0] phc_sch_rq_ge1;
@@ -266,11 +269,14 @@ module phc_sch (
   wire [PHC_NUM_BANK-1:0] phc_sch_wq_queue_hit;
   wire [PHC_NUM_BANK-1:0] phc_sch_rq_busy_d;
   wire [PHC_NUM_BANK-1:0] phc_sch_wq_busy_d;
-  wire phc_sch_rq_progress;
-  wire phc_sch_wq_progress;
-  wire [RQ_CNT_W-1:0] phc_sch_rq_count_d;
+  wire phc_sch_rq_progress_head;
+  wire phc_sch_wq_progress_head;
+  wire [PHC_NUM_BANK-1:0] phc_sch_rq_progress_hit;
+  wire [PHC_NUM_BANK-1:0] phc_sch_wq_progress_hit;
+  wire [PHC_NUM_BANK-1:0] phc_sch_rq_progress_miss;
+  wire [PHC_NUM_BANK-1:0] phc_sch_wq_progress_miss;
+  wire [RQ_CNT_W-1:0] phc_sch_rq_count_q;
   wire [WQ_CNT_W-1:0] phc_sch_wq_count_q;
-  wire [WQ_CNT_W-1:0] phc_sch_wq_count_d;
 
   // registered "parameter above one cycle" flags of the active table
   reg phc_sch_ccds_long_q;
@@ -543,10 +549,9 @@ module phc_sch (
       (phc_sch_phy_row_addr_q == phc_sch_ins_row) :
       (phc_sch_ins_open && !phc_sch_upd_close[phc_sch_ins_bank]);
 
-  // links to the youngest matching write
+  // links to the youngest matching write, which the write queue leaves out when that write issues
   wire phc_sch_wr_issue = phc_sch_wq_col_valid;
-  wire phc_sch_ins_link = phc_sch_wq_search_hit &&
-      !(phc_sch_wr_issue && phc_sch_wq_col_slot == phc_sch_wq_search_slot);
+  wire phc_sch_ins_link = phc_sch_wq_search_link;
 
   // a bank is precharged only with no hit queued to it, and a promoted entry skips the younger hits
   wire [PHC_NUM_BANK-1:0] phc_sch_promo_pre_ok = phc_btt_pre_ok & ~phc_sch_pre_mask;
@@ -568,7 +573,7 @@ module phc_sch (
       .phc_sch_q_ins_link(phc_sch_ins_link),
       .phc_sch_q_ins_link_slot(phc_sch_wq_search_slot),
       .phc_sch_q_now(phc_sch_now_q),
-      .phc_sch_q_col_enable(phc_sch_col_allowed && !phc_sch_batch),
+      .phc_sch_q_col_enable(phc_sch_rq_col_enable),
       .phc_sch_q_col_ok(phc_sch_rd_col_ok),
       .phc_sch_q_last_bg(phc_sch_last_bg_q),
       .phc_sch_q_promo(phc_sch_rq_over_q),
@@ -594,7 +599,6 @@ module phc_sch (
       .phc_sch_q_age_cap(phc_sch_age_cap),
       .phc_sch_q_claim(phc_sch_claim),
       .phc_sch_q_force(phc_ref_force),
-      .phc_sch_q_other_queue_hit(phc_sch_wq_queue_hit),
       .phc_sch_q_col_valid(phc_sch_rq_col_valid),
       .phc_sch_q_col_bank(phc_sch_rq_col_bank),
       .phc_sch_q_col_row(phc_sch_rq_col_row),
@@ -616,18 +620,19 @@ module phc_sch (
       .phc_sch_q_head_old(phc_sch_rq_head_old),
       .phc_sch_q_second_ts_q(phc_sch_rq_second_ts_q),
       .phc_sch_q_second_old(phc_sch_rq_second_old),
-      .phc_sch_q_head_issue(phc_sch_rq_head_issue),
+      .phc_sch_q_head_pick(phc_sch_rq_head_pick),
       .phc_sch_q_over_q(phc_sch_rq_over_q),
       .phc_sch_q_older_hit_q(phc_sch_rq_older_hit_q),
-      .phc_sch_q_search_hit(phc_sch_rq_search_hit),
+      .phc_sch_q_search_link(phc_sch_rq_search_link),
       .phc_sch_q_search_slot(phc_sch_rq_search_slot),
       .phc_sch_q_hit_ge1(phc_sch_rq_ge1),
       .phc_sch_q_hit_ge2(phc_sch_rq_ge2),
       .phc_sch_q_queue_hit(phc_sch_rq_queue_hit),
       .phc_sch_q_busy_d(phc_sch_rq_busy_d),
-      .phc_sch_q_progress(phc_sch_rq_progress),
-      .phc_sch_q_count_q(phc_sch_rq_count_q),
-      .phc_sch_q_count_d(phc_sch_rq_count_d)
+      .phc_sch_q_progress_head(phc_sch_rq_progress_head),
+      .phc_sch_q_progress_hit(phc_sch_rq_progress_hit),
+      .phc_sch_q_progress_miss(phc_sch_rq_progress_miss),
+      .phc_sch_q_count_q(phc_sch_rq_count_q)
   );
 
   phc_sch_wq u_wq (
@@ -642,7 +647,7 @@ module phc_sch (
       .phc_sch_q_ins_link(phc_sch_ins_link),
       .phc_sch_q_ins_link_slot(phc_sch_wq_search_slot),
       .phc_sch_q_now(phc_sch_now_q),
-      .phc_sch_q_col_enable(phc_sch_col_allowed && phc_sch_batch),
+      .phc_sch_q_col_enable(phc_sch_wq_col_enable),
       .phc_sch_q_col_ok(phc_sch_wr_col_ok),
       .phc_sch_q_last_bg(phc_sch_last_bg_q),
       .phc_sch_q_promo(phc_sch_wq_over_q),
@@ -668,7 +673,6 @@ module phc_sch (
       .phc_sch_q_age_cap(phc_sch_age_cap),
       .phc_sch_q_claim(phc_sch_claim),
       .phc_sch_q_force(phc_ref_force),
-      .phc_sch_q_other_queue_hit(phc_sch_rq_queue_hit),
       .phc_sch_q_col_valid(phc_sch_wq_col_valid),
       .phc_sch_q_col_bank(phc_sch_wq_col_bank),
       .phc_sch_q_col_row(phc_sch_wq_col_row),
@@ -690,18 +694,19 @@ module phc_sch (
       .phc_sch_q_head_old(phc_sch_wq_head_old),
       .phc_sch_q_second_ts_q(phc_sch_wq_second_ts_q),
       .phc_sch_q_second_old(phc_sch_wq_second_old),
-      .phc_sch_q_head_issue(phc_sch_wq_head_issue),
+      .phc_sch_q_head_pick(phc_sch_wq_head_pick),
       .phc_sch_q_over_q(phc_sch_wq_over_q),
       .phc_sch_q_older_hit_q(phc_sch_wq_older_hit_q),
-      .phc_sch_q_search_hit(phc_sch_wq_search_hit),
+      .phc_sch_q_search_link(phc_sch_wq_search_link),
       .phc_sch_q_search_slot(phc_sch_wq_search_slot),
       .phc_sch_q_hit_ge1(phc_sch_wq_ge1),
       .phc_sch_q_hit_ge2(phc_sch_wq_ge2),
       .phc_sch_q_queue_hit(phc_sch_wq_queue_hit),
       .phc_sch_q_busy_d(phc_sch_wq_busy_d),
-      .phc_sch_q_progress(phc_sch_wq_progress),
-      .phc_sch_q_count_q(phc_sch_wq_count_q),
-      .phc_sch_q_count_d(phc_sch_wq_count_d)
+      .phc_sch_q_progress_head(phc_sch_wq_progress_head),
+      .phc_sch_q_progress_hit(phc_sch_wq_progress_hit),
+      .phc_sch_q_progress_miss(phc_sch_wq_progress_miss),
+      .phc_sch_q_count_q(phc_sch_wq_count_q)
   );
 
   // per-bank hit summary for the next cycle
@@ -710,6 +715,12 @@ module phc_sch (
   wire [PHC_NUM_BANK-1:0] phc_sch_any_hit_d = phc_sch_rq_ge1 | phc_sch_wq_ge1 | phc_sch_ins_hit;
   wire [PHC_NUM_BANK-1:0] phc_sch_other_hit_d = phc_sch_rq_ge2 | phc_sch_wq_ge2 |
       (phc_sch_rq_ge1 & phc_sch_wq_ge1) | (phc_sch_ins_hit & (phc_sch_rq_ge1 | phc_sch_wq_ge1));
+
+  // progress by time alone, with the other queue's hits applied per bank at the last level
+  wire phc_sch_rq_progress = phc_sch_rq_progress_head ||
+      |(phc_sch_rq_progress_hit | (phc_sch_rq_progress_miss & ~phc_sch_wq_queue_hit));
+  wire phc_sch_wq_progress = phc_sch_wq_progress_head ||
+      |(phc_sch_wq_progress_hit | (phc_sch_wq_progress_miss & ~phc_sch_rq_queue_hit));
 
   // batch switching
   wire phc_sch_batch_done = phc_sch_batch_cnt_q >= phc_sch_min_batch;
@@ -739,6 +750,12 @@ module phc_sch (
   // The turn applies to the pick of the cycle that decides it. Both queues pick in parallel and the
   // turn only selects between them, so it waits for no pick.
   assign phc_sch_batch = phc_sch_batch_q ^ phc_sch_switch;
+  assign phc_sch_rq_col_enable = phc_sch_col_allowed && !phc_sch_batch;
+  assign phc_sch_wq_col_enable = phc_sch_col_allowed && phc_sch_batch;
+
+  // the head issue for the other queue's older hits, with the enable applied here and not in the queue
+  assign phc_sch_rq_head_issue = phc_sch_rq_col_enable && phc_sch_rq_head_pick;
+  assign phc_sch_wq_head_issue = phc_sch_wq_col_enable && phc_sch_wq_head_pick;
 
   // younger entries of a promoted head's bank take no column, so a column there is the head's
   wire phc_sch_promo_issue =
@@ -838,6 +855,14 @@ module phc_sch (
   wire phc_sch_seq_busy_d = |phc_sch_seq_valid_q || phc_sch_wr_issue || phc_sch_seq_data_q ||
       phc_sch_seq_beat1_q;
 
+  // A queue is empty next when it holds nothing and takes no insert, or holds one entry that issues. An
+  // insert into an empty queue cannot meet a column pick of that queue, and the counts stay below their
+  // wrap, so this is the next count's zero without the adder.
+  wire phc_sch_rq_empty_d = !phc_fe_rq_valid && (phc_sch_rq_col_valid ?
+      phc_sch_rq_count_q == {{(RQ_CNT_W - 1) {1'b0}}, 1'b1} : phc_sch_rq_count_q == {RQ_CNT_W{1'b0}});
+  wire phc_sch_wq_empty_d = !phc_fe_wq_valid && (phc_sch_wq_col_valid ?
+      phc_sch_wq_count_q == {{(WQ_CNT_W - 1) {1'b0}}, 1'b1} : phc_sch_wq_count_q == {WQ_CNT_W{1'b0}});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phc_sch_seq_valid_q <= {SEQ_LEN{1'b0}};
@@ -856,8 +881,7 @@ module phc_sch (
       phc_sch_bus_active_q <= phc_sch_col_win || (phc_sch_row_win && !phc_fpu_row_valid);
       phc_sch_ref_grant_q <= phc_sch_sel_ref || phc_sch_sel_urgent;
       phc_sch_irf_push_q <= phc_sch_rq_col_valid;
-      phc_sch_empty_q <= phc_sch_rq_count_d == {RQ_CNT_W{1'b0}} &&
-          phc_sch_wq_count_d == {WQ_CNT_W{1'b0}} && !phc_sch_seq_busy_d;
+      phc_sch_empty_q <= phc_sch_rq_empty_d && phc_sch_wq_empty_d && !phc_sch_seq_busy_d;
     end
   end
 

@@ -41,7 +41,6 @@ module phc_sch_queue #(
     phc_sch_q_age_cap,
     phc_sch_q_claim,
     phc_sch_q_force,
-    phc_sch_q_other_queue_hit,
     phc_sch_q_col_valid,
     phc_sch_q_col_bank,
     phc_sch_q_col_row,
@@ -63,18 +62,19 @@ module phc_sch_queue #(
     phc_sch_q_head_old,
     phc_sch_q_second_ts_q,
     phc_sch_q_second_old,
-    phc_sch_q_head_issue,
+    phc_sch_q_head_pick,
     phc_sch_q_over_q,
     phc_sch_q_older_hit_q,
-    phc_sch_q_search_hit,
+    phc_sch_q_search_link,
     phc_sch_q_search_slot,
     phc_sch_q_hit_ge1,
     phc_sch_q_hit_ge2,
     phc_sch_q_queue_hit,
     phc_sch_q_busy_d,
-    phc_sch_q_progress,
-    phc_sch_q_count_q,
-    phc_sch_q_count_d
+    phc_sch_q_progress_head,
+    phc_sch_q_progress_hit,
+    phc_sch_q_progress_miss,
+    phc_sch_q_count_q
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -129,7 +129,6 @@ module phc_sch_queue #(
 
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_claim;
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_force;
-  input wire [PHC_NUM_BANK-1:0] phc_sch_q_other_queue_hit;
 
   output wire phc_sch_q_col_valid;
   output reg [PHC_BANK_W-1:0] phc_sch_q_col_bank;
@@ -154,20 +153,21 @@ module phc_sch_queue #(
   output wire phc_sch_q_head_old;
   output wire [TS_W-1:0] phc_sch_q_second_ts_q;
   output wire phc_sch_q_second_old;
-  output wire phc_sch_q_head_issue;
+  output wire phc_sch_q_head_pick;
   output reg phc_sch_q_over_q;
   output reg [PHC_NUM_BANK-1:0] phc_sch_q_older_hit_q;
 
-  output wire phc_sch_q_search_hit;
+  output wire phc_sch_q_search_link;
   output reg [PHC_WSLOT_W-1:0] phc_sch_q_search_slot;
 
   output reg [PHC_NUM_BANK-1:0] phc_sch_q_hit_ge1;
   output reg [PHC_NUM_BANK-1:0] phc_sch_q_hit_ge2;
   output reg [PHC_NUM_BANK-1:0] phc_sch_q_queue_hit;
   output reg [PHC_NUM_BANK-1:0] phc_sch_q_busy_d;
-  output wire phc_sch_q_progress;
+  output wire phc_sch_q_progress_head;
+  output wire [PHC_NUM_BANK-1:0] phc_sch_q_progress_hit;
+  output wire [PHC_NUM_BANK-1:0] phc_sch_q_progress_miss;
   output reg [CNT_W-1:0] phc_sch_q_count_q;
-  output wire [CNT_W-1:0] phc_sch_q_count_d;
 
   // entry storage
   reg [DEPTH-1:0] phc_sch_q_valid_q;
@@ -187,7 +187,7 @@ module phc_sch_queue #(
   wire [DEPTH-1:0] phc_sch_q_col_base;
   wire [DEPTH-1:0] phc_sch_q_act_cand;
   wire [DEPTH-1:0] phc_sch_q_pre_cand;
-  wire [DEPTH-1:0] phc_sch_q_blocked;
+  wire [DEPTH-1:0] phc_sch_q_free;
   wire [DEPTH-1:0] phc_sch_q_match;
   wire [DEPTH-1:0] phc_sch_q_older;
   wire [DEPTH-1:0] phc_sch_q_older_second;
@@ -237,20 +237,11 @@ module phc_sch_queue #(
             !phc_sch_q_flag_q[j] && phc_sch_q_pre_ok[phc_sch_q_ent_bank];
       end
 
-      // progress by time alone, with the flags as the bus command leaves them
-      if (j == 0) begin : g_head_block
-        // a promoted head waits only for older hits of the other queue
-        assign phc_sch_q_blocked[j] = phc_sch_q_link_q[j] ||
-            phc_sch_q_force[phc_sch_q_ent_bank] ||
-            (!phc_sch_q_flag_upd[j] && (phc_sch_q_claim[phc_sch_q_ent_bank] ||
-            (phc_sch_q_promo ? phc_sch_q_other_older_hit[phc_sch_q_ent_bank] :
-             phc_sch_q_other_queue_hit[phc_sch_q_ent_bank])));
-      end else begin : g_tail_block
-        assign phc_sch_q_blocked[j] = phc_sch_q_link_q[j] ||
-            phc_sch_q_force[phc_sch_q_ent_bank] ||
-            (!phc_sch_q_flag_upd[j] && (phc_sch_q_claim[phc_sch_q_ent_bank] ||
-            phc_sch_q_other_queue_hit[phc_sch_q_ent_bank])) ||
-            (phc_sch_q_promo && phc_sch_q_ent_bank == phc_sch_q_head_bank_q && phc_sch_q_blocked[0]);
+      // entries that count per bank for progress, the promoted head apart
+      if (j == 0) begin : g_head_free
+        assign phc_sch_q_free[j] = phc_sch_q_valid_q[j] && !phc_sch_q_link_q[j] && !phc_sch_q_promo;
+      end else begin : g_tail_free
+        assign phc_sch_q_free[j] = phc_sch_q_valid_q[j] && !phc_sch_q_link_q[j];
       end
 
       assign phc_sch_q_match[j] = phc_sch_q_valid_q[j] &&
@@ -501,6 +492,35 @@ module phc_sch_queue #(
     phc_sch_q_queue_hit = phc_sch_q_hit_ge1;
   end
 
+  // Progress by time alone, with the flags as the bus command leaves them. It is formed per bank, and
+  // the scheduler masks the miss banks with the other queue's hits, which come late, at the last level.
+  reg [PHC_NUM_BANK-1:0] phc_sch_q_free_hit;
+  reg [PHC_NUM_BANK-1:0] phc_sch_q_free_miss;
+  integer m;
+  always @(*) begin
+    phc_sch_q_free_hit  = {PHC_NUM_BANK{1'b0}};
+    phc_sch_q_free_miss = {PHC_NUM_BANK{1'b0}};
+    for (m = 0; m < DEPTH; m = m + 1) begin
+      phc_sch_q_free_hit = phc_sch_q_free_hit |
+          ({PHC_NUM_BANK{phc_sch_q_free[m] & phc_sch_q_flag_upd[m]}} &
+           phc_sch_q_bank_hot[m*PHC_NUM_BANK+:PHC_NUM_BANK]);
+      phc_sch_q_free_miss = phc_sch_q_free_miss |
+          ({PHC_NUM_BANK{phc_sch_q_free[m] & !phc_sch_q_flag_upd[m]}} &
+           phc_sch_q_bank_hot[m*PHC_NUM_BANK+:PHC_NUM_BANK]);
+    end
+  end
+
+  // a promoted head waits only for older hits of the other queue, and while it waits it bars its bank
+  wire phc_sch_q_head_blocked = phc_sch_q_link_q[0] || phc_sch_q_force[phc_sch_q_head_bank_q] ||
+      (!phc_sch_q_flag_upd[0] && (phc_sch_q_claim[phc_sch_q_head_bank_q] ||
+       phc_sch_q_other_older_hit[phc_sch_q_head_bank_q]));
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_head_bar = (phc_sch_q_promo && phc_sch_q_head_blocked) ?
+      phc_sch_q_bank_hot[0+:PHC_NUM_BANK] : {PHC_NUM_BANK{1'b0}};
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_go = ~phc_sch_q_force & ~phc_sch_q_head_bar;
+  assign phc_sch_q_progress_head = phc_sch_q_promo && phc_sch_q_valid_q[0] && !phc_sch_q_head_blocked;
+  assign phc_sch_q_progress_hit = phc_sch_q_bank_go & phc_sch_q_free_hit;
+  assign phc_sch_q_progress_miss = phc_sch_q_bank_go & phc_sch_q_free_miss & ~phc_sch_q_claim;
+
   assign phc_sch_q_col_valid = phc_sch_q_col_enable && |phc_sch_q_bank_ready;
   assign phc_sch_q_act_valid = |(phc_sch_q_act_ok & phc_sch_q_act_any);
   assign phc_sch_q_row_valid = phc_sch_q_act_valid || |(phc_sch_q_pre_ok & phc_sch_q_pre_any) ||
@@ -514,19 +534,24 @@ module phc_sch_queue #(
   assign phc_sch_q_head_old = phc_sch_q_old[0];
   assign phc_sch_q_second_ts_q = phc_sch_q_ts_q[TS_W+:TS_W];
   assign phc_sch_q_second_old = phc_sch_q_old[1];
-  assign phc_sch_q_search_hit = |phc_sch_q_match;
-  assign phc_sch_q_progress = |(phc_sch_q_valid_q & ~phc_sch_q_blocked);
+  assign phc_sch_q_head_pick = phc_sch_q_col_oh[0];
 
-  // removal shift and tail insert
+  // the youngest match links the insert unless it is the entry that issues in this cycle
+  wire phc_sch_q_match_picked = |(phc_sch_q_match_oh & phc_sch_q_col_oh);
+  assign phc_sch_q_search_link = |phc_sch_q_match && !(phc_sch_q_col_enable && phc_sch_q_match_picked);
+
+  // removal shift and tail insert, with the enable applied last
   // the pick is empty unless a bank is ready, so the enable alone qualifies it
-  wire [DEPTH-1:0] phc_sch_q_remove_oh = phc_sch_q_col_enable ? phc_sch_q_col_oh : {DEPTH{1'b0}};
-  assign phc_sch_q_head_issue = phc_sch_q_remove_oh[0];
-  reg [DEPTH-1:0] phc_sch_q_shift;
+  wire phc_sch_q_head_issue = phc_sch_q_col_enable && phc_sch_q_col_oh[0];
+  reg [DEPTH-1:0] phc_sch_q_col_after;
   integer t;
   always @(*) begin
-    phc_sch_q_shift = phc_sch_q_remove_oh;
-    for (t = 1; t < DEPTH; t = t * 2) phc_sch_q_shift = phc_sch_q_shift | (phc_sch_q_shift << t);
+    phc_sch_q_col_after = phc_sch_q_col_oh;
+    for (t = 1; t < DEPTH; t = t * 2) begin
+      phc_sch_q_col_after = phc_sch_q_col_after | (phc_sch_q_col_after << t);
+    end
   end
+  wire [DEPTH-1:0] phc_sch_q_shift = phc_sch_q_col_enable ? phc_sch_q_col_after : {DEPTH{1'b0}};
 
   wire [  DEPTH:0] phc_sch_q_valid_ext = {1'b0, phc_sch_q_valid_q};
   wire [  DEPTH:0] phc_sch_q_tail_oh;
@@ -545,8 +570,10 @@ module phc_sch_queue #(
     end
   endgenerate
 
-  assign phc_sch_q_count_d = phc_sch_q_count_q + {{(CNT_W - 1) {1'b0}}, phc_sch_q_ins_valid} -
-      {{(CNT_W - 1) {1'b0}}, phc_sch_q_col_valid};
+  wire [CNT_W-1:0] phc_sch_q_count_up = phc_sch_q_count_q + 1'b1;
+  wire [CNT_W-1:0] phc_sch_q_count_down = phc_sch_q_count_q - 1'b1;
+  wire [CNT_W-1:0] phc_sch_q_count_d = (phc_sch_q_ins_valid == phc_sch_q_col_valid) ?
+      phc_sch_q_count_q : (phc_sch_q_ins_valid ? phc_sch_q_count_up : phc_sch_q_count_down);
 
   // head age against the cap, for the head of the next cycle
   wire [TS_W-1:0] phc_sch_q_age0 = phc_sch_q_now - phc_sch_q_ts_q[0+:TS_W];
@@ -573,10 +600,12 @@ module phc_sch_queue #(
   // the first young entry is old from the next cycle on
   wire phc_sch_q_turns_old = phc_sch_q_next_valid &&
       phc_sch_q_now - phc_sch_q_next_ts == OLD_AGE - 1'b1 &&
-      !(|(phc_sch_q_remove_oh & phc_sch_q_old_next));
-  wire phc_sch_q_old_removed = |(phc_sch_q_remove_oh & phc_sch_q_old);
-  wire [CNT_W-1:0] phc_sch_q_old_count_d = phc_sch_q_old_count_q +
-      {{(CNT_W - 1) {1'b0}}, phc_sch_q_turns_old} - {{(CNT_W - 1) {1'b0}}, phc_sch_q_old_removed};
+      !(phc_sch_q_col_enable && |(phc_sch_q_col_oh & phc_sch_q_old_next));
+  wire phc_sch_q_old_removed = phc_sch_q_col_enable && |(phc_sch_q_col_oh & phc_sch_q_old);
+  wire [CNT_W-1:0] phc_sch_q_old_up = phc_sch_q_old_count_q + 1'b1;
+  wire [CNT_W-1:0] phc_sch_q_old_down = phc_sch_q_old_count_q - 1'b1;
+  wire [CNT_W-1:0] phc_sch_q_old_count_d = (phc_sch_q_turns_old == phc_sch_q_old_removed) ?
+      phc_sch_q_old_count_q : (phc_sch_q_turns_old ? phc_sch_q_old_up : phc_sch_q_old_down);
 
   integer e, f;
 
@@ -592,7 +621,7 @@ module phc_sch_queue #(
     end else begin
       phc_sch_q_count_q <= phc_sch_q_count_d;
       phc_sch_q_old_count_q <= phc_sch_q_old_count_d;
-      phc_sch_q_over_q <= phc_sch_q_remove_oh[0] ? phc_sch_q_over1 : phc_sch_q_over0;
+      phc_sch_q_over_q <= phc_sch_q_head_issue ? phc_sch_q_over1 : phc_sch_q_over0;
       // against the head that the other queue has in the next cycle
       phc_sch_q_older_hit_q <= phc_sch_q_other_head_issue ? phc_sch_q_older_second_hit_d :
           phc_sch_q_older_hit_d;

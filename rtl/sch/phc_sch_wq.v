@@ -36,7 +36,6 @@ module phc_sch_wq (
     phc_sch_q_age_cap,
     phc_sch_q_claim,
     phc_sch_q_force,
-    phc_sch_q_other_queue_hit,
     phc_sch_q_col_valid,
     phc_sch_q_col_bank,
     phc_sch_q_col_row,
@@ -58,18 +57,19 @@ module phc_sch_wq (
     phc_sch_q_head_old,
     phc_sch_q_second_ts_q,
     phc_sch_q_second_old,
-    phc_sch_q_head_issue,
+    phc_sch_q_head_pick,
     phc_sch_q_over_q,
     phc_sch_q_older_hit_q,
-    phc_sch_q_search_hit,
+    phc_sch_q_search_link,
     phc_sch_q_search_slot,
     phc_sch_q_hit_ge1,
     phc_sch_q_hit_ge2,
     phc_sch_q_queue_hit,
     phc_sch_q_busy_d,
-    phc_sch_q_progress,
-    phc_sch_q_count_q,
-    phc_sch_q_count_d
+    phc_sch_q_progress_head,
+    phc_sch_q_progress_hit,
+    phc_sch_q_progress_miss,
+    phc_sch_q_count_q
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -119,7 +119,6 @@ module phc_sch_wq (
   input wire [PHC_C_AGE_CAP_W-1:0] phc_sch_q_age_cap;
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_claim;
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_force;
-  input wire [PHC_NUM_BANK-1:0] phc_sch_q_other_queue_hit;
 
   output wire phc_sch_q_col_valid;
   output wire [PHC_BANK_W-1:0] phc_sch_q_col_bank;
@@ -142,18 +141,19 @@ module phc_sch_wq (
   output wire phc_sch_q_head_old;
   output wire [TS_W-1:0] phc_sch_q_second_ts_q;
   output wire phc_sch_q_second_old;
-  output wire phc_sch_q_head_issue;
+  output wire phc_sch_q_head_pick;
   output wire phc_sch_q_over_q;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_older_hit_q;
-  output wire phc_sch_q_search_hit;
+  output wire phc_sch_q_search_link;
   output wire [PHC_WSLOT_W-1:0] phc_sch_q_search_slot;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_hit_ge1;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_hit_ge2;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_queue_hit;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_busy_d;
-  output wire phc_sch_q_progress;
+  output wire phc_sch_q_progress_head;
+  output wire [PHC_NUM_BANK-1:0] phc_sch_q_progress_hit;
+  output wire [PHC_NUM_BANK-1:0] phc_sch_q_progress_miss;
   output wire [CNT_W-1:0] phc_sch_q_count_q;
-  output wire [CNT_W-1:0] phc_sch_q_count_d;
 
   phc_sch_queue #(
       .DEPTH (PHC_WQ_DEPTH),
@@ -198,7 +198,6 @@ module phc_sch_wq (
       .phc_sch_q_age_cap(phc_sch_q_age_cap),
       .phc_sch_q_claim(phc_sch_q_claim),
       .phc_sch_q_force(phc_sch_q_force),
-      .phc_sch_q_other_queue_hit(phc_sch_q_other_queue_hit),
       .phc_sch_q_col_valid(phc_sch_q_col_valid),
       .phc_sch_q_col_bank(phc_sch_q_col_bank),
       .phc_sch_q_col_row(phc_sch_q_col_row),
@@ -220,18 +219,19 @@ module phc_sch_wq (
       .phc_sch_q_head_old(phc_sch_q_head_old),
       .phc_sch_q_second_ts_q(phc_sch_q_second_ts_q),
       .phc_sch_q_second_old(phc_sch_q_second_old),
-      .phc_sch_q_head_issue(phc_sch_q_head_issue),
+      .phc_sch_q_head_pick(phc_sch_q_head_pick),
       .phc_sch_q_over_q(phc_sch_q_over_q),
       .phc_sch_q_older_hit_q(phc_sch_q_older_hit_q),
-      .phc_sch_q_search_hit(phc_sch_q_search_hit),
+      .phc_sch_q_search_link(phc_sch_q_search_link),
       .phc_sch_q_search_slot(phc_sch_q_search_slot),
       .phc_sch_q_hit_ge1(phc_sch_q_hit_ge1),
       .phc_sch_q_hit_ge2(phc_sch_q_hit_ge2),
       .phc_sch_q_queue_hit(phc_sch_q_queue_hit),
       .phc_sch_q_busy_d(phc_sch_q_busy_d),
-      .phc_sch_q_progress(phc_sch_q_progress),
-      .phc_sch_q_count_q(phc_sch_q_count_q),
-      .phc_sch_q_count_d(phc_sch_q_count_d)
+      .phc_sch_q_progress_head(phc_sch_q_progress_head),
+      .phc_sch_q_progress_hit(phc_sch_q_progress_hit),
+      .phc_sch_q_progress_miss(phc_sch_q_progress_miss),
+      .phc_sch_q_count_q(phc_sch_q_count_q)
   );
 
 endmodule
