@@ -677,6 +677,33 @@ module phc_sch_chk (
     phc_chk_age_armed_q && phc_sch_wq_count_q != '0 |->
       phc_sch_wq_over_q == (phc_chk_wr_age >= longint'(phc_chk_cap_q)));
 
+  // Once a promoted head that waits for no queued write has its row open, it is the only unit of its
+  // queue that takes a column command. The row counts as open while the tracker shows it and the
+  // command on the bus does not close it.
+  wire [PHC_BANK_W-1:0] phc_chk_rq_head_bank = phc_chk_rq_bank_vec[0+:PHC_BANK_W];
+  wire [PHC_BANK_W-1:0] phc_chk_wq_head_bank = phc_chk_wq_bank_vec[0+:PHC_BANK_W];
+  wire phc_chk_rq_head_open = phc_sch_rq_over_q && phc_chk_rq_valid_vec[0] &&
+      !phc_chk_rd_wait_q[phc_chk_rq_head_slot] && phc_btt_bank_open[phc_chk_rq_head_bank] &&
+      phc_chk_open_after[phc_chk_rq_head_bank] &&
+      phc_btt_bank_row[phc_chk_rq_head_bank*PHC_ROW_W+:PHC_ROW_W] == phc_chk_rq_row_vec[0+:PHC_ROW_W];
+  wire phc_chk_wq_head_open = phc_sch_wq_over_q && phc_chk_wq_valid_vec[0] &&
+      !phc_chk_wr_wait_q[phc_chk_wq_head_slot] && phc_btt_bank_open[phc_chk_wq_head_bank] &&
+      phc_chk_open_after[phc_chk_wq_head_bank] &&
+      phc_btt_bank_row[phc_chk_wq_head_bank*PHC_ROW_W+:PHC_ROW_W] == phc_chk_wq_row_vec[0+:PHC_ROW_W];
+
+  a_rd_promoted_open_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_rq_head_open && phc_sch_rq_col_valid |-> phc_sch_rq_col_slot == phc_chk_rq_head_slot)
+  else
+    $error("read slot %0d took a column command while the promoted read of slot %0d had bank %0d open",
+           phc_sch_rq_col_slot, phc_chk_rq_head_slot, phc_chk_rq_head_bank);
+  a_wr_promoted_open_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_wq_head_open && phc_sch_wq_col_valid |-> phc_sch_wq_col_slot == phc_chk_wq_head_slot)
+  else
+    $error("write slot %0d took a column command while the promoted write of slot %0d had bank %0d open",
+           phc_sch_wq_col_slot, phc_chk_wq_head_slot, phc_chk_wq_head_bank);
+
   // wait of the oldest read and the oldest write past the age cap, against the bound of the
   // interface specification (Wait bound)
   function automatic int phc_chk_max(int a, int b);
@@ -748,34 +775,6 @@ module phc_sch_chk (
         + 2 * phc_chk_col;
   end
 
-  // Distance of the column command on the bus from the one before it, where both go the same
-  // direction in the same bank group closer than tCCD_S. Only a tCCD_S above tCCD_L allows this.
-  logic phc_chk_col_seen_q;
-  logic phc_chk_col_write_q;
-  logic [PHC_BG_W-1:0] phc_chk_col_group_q;
-  longint phc_chk_col_cycle_q;
-  int phc_chk_same_group;
-  always_comb begin
-    phc_chk_same_group = 0;
-    if (phc_phy_col_valid && phc_chk_col_seen_q && phc_chk_col_write_q == phc_chk_bus_wr &&
-        phc_chk_col_group_q == phc_phy_col_bg &&
-        phc_chk_cycle_q - phc_chk_col_cycle_q < longint'(phc_chk_field(PHC_T_CCDS_LSB, PHC_T_CCDS_W)))
-      phc_chk_same_group = int'(phc_chk_cycle_q - phc_chk_col_cycle_q);
-  end
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phc_chk_col_seen_q  <= 1'b0;
-      phc_chk_col_write_q <= 1'b0;
-      phc_chk_col_group_q <= '0;
-      phc_chk_col_cycle_q <= 0;
-    end else if (phc_phy_col_valid) begin
-      phc_chk_col_seen_q  <= 1'b1;
-      phc_chk_col_write_q <= phc_chk_bus_wr;
-      phc_chk_col_group_q <= phc_phy_col_bg;
-      phc_chk_col_cycle_q <= phc_chk_cycle_q;
-    end
-  end
-
   // units of the other queue that entered before each head, to its bank, and for the read head
   // also in every bank
   int phc_chk_rd_older_bank;
@@ -814,13 +813,11 @@ module phc_sch_chk (
   wire phc_chk_ref_now = phc_sch_ref_grant && (phc_chk_bus_refab || phc_chk_bus_refpb);
   int phc_chk_rd_over_cycles_q;
   int phc_chk_rd_claims_q;
-  int phc_chk_rd_spacing_q;
   logic phc_chk_rd_linked_q;
   int phc_chk_rd_older_bank_q;
   int phc_chk_rd_older_any_q;
   int phc_chk_wr_over_cycles_q;
   int phc_chk_wr_claims_q;
-  int phc_chk_wr_spacing_q;
   int phc_chk_wr_older_q;
   logic [PHC_RSLOT_W-1:0] phc_chk_rd_slot_q;
   logic [PHC_WSLOT_W-1:0] phc_chk_wr_slot_q;
@@ -831,13 +828,11 @@ module phc_sch_chk (
     if (!rst_n) begin
       phc_chk_rd_over_cycles_q <= 0;
       phc_chk_rd_claims_q <= 0;
-      phc_chk_rd_spacing_q <= 0;
       phc_chk_rd_linked_q <= 1'b0;
       phc_chk_rd_older_bank_q <= 0;
       phc_chk_rd_older_any_q <= 0;
       phc_chk_wr_over_cycles_q <= 0;
       phc_chk_wr_claims_q <= 0;
-      phc_chk_wr_spacing_q <= 0;
       phc_chk_wr_older_q <= 0;
       phc_chk_rd_slot_q <= '0;
       phc_chk_wr_slot_q <= '0;
@@ -847,7 +842,6 @@ module phc_sch_chk (
       if (!phc_chk_rd_over || phc_chk_rq_head_slot != phc_chk_rd_slot_q) begin
         phc_chk_rd_over_cycles_q <= 0;
         phc_chk_rd_claims_q <= 2;
-        phc_chk_rd_spacing_q <= 0;
         phc_chk_rd_linked_q <= phc_chk_rd_over && phc_sch_rq_head_link;
         phc_chk_rd_older_bank_q <= phc_chk_rd_older_bank;
         phc_chk_rd_older_any_q <= phc_chk_rd_older_any;
@@ -855,17 +849,14 @@ module phc_sch_chk (
         phc_chk_rd_over_cycles_q <= phc_chk_rd_over_cycles_q + 1;
         if (phc_sch_rq_head_link) phc_chk_rd_linked_q <= 1'b1;
         if (phc_chk_ref_now) phc_chk_rd_claims_q <= phc_chk_rd_claims_q + 1;
-        phc_chk_rd_spacing_q <= phc_chk_rd_spacing_q + phc_chk_same_group;
       end
       if (!phc_chk_wr_over || phc_chk_wq_head_slot != phc_chk_wr_slot_q) begin
         phc_chk_wr_over_cycles_q <= 0;
         phc_chk_wr_claims_q <= 2;
-        phc_chk_wr_spacing_q <= 0;
         phc_chk_wr_older_q <= phc_chk_wr_older_bank;
       end else begin
         phc_chk_wr_over_cycles_q <= phc_chk_wr_over_cycles_q + 1;
         if (phc_chk_ref_now) phc_chk_wr_claims_q <= phc_chk_wr_claims_q + 1;
-        phc_chk_wr_spacing_q <= phc_chk_wr_spacing_q + phc_chk_same_group;
       end
     end
   end
@@ -877,15 +868,15 @@ module phc_sch_chk (
   int phc_chk_wr_bound;
   assign phc_chk_rd_older = phc_chk_rd_linked_q ? phc_chk_rd_older_any_q : phc_chk_rd_older_bank_q;
   assign phc_chk_rd_bound = phc_chk_rd_base + phc_chk_rd_older * phc_chk_older +
-      phc_chk_rd_claims_q * (phc_chk_claim + phc_chk_reopen) + phc_chk_rd_spacing_q;
+      phc_chk_rd_claims_q * (phc_chk_claim + phc_chk_reopen);
   assign phc_chk_wr_bound = phc_chk_wr_base + phc_chk_wr_older_q * phc_chk_older +
-      phc_chk_wr_claims_q * (phc_chk_claim + phc_chk_reopen) + phc_chk_wr_spacing_q;
+      phc_chk_wr_claims_q * (phc_chk_claim + phc_chk_reopen);
 
   a_read_wait :
   assert property (@(posedge clk) disable iff (!rst_n) phc_chk_rd_over_cycles_q <= phc_chk_rd_bound)
   else
     $error(
-        "read slot %0d waited %0d cycles past the age cap, bound %0d: base %0d, %0d older writes %s at %0d cycles, %0d claims at %0d + %0d, same-group distances %0d",
+        "read slot %0d waited %0d cycles past the age cap, bound %0d: base %0d, %0d older writes %s at %0d cycles, %0d claims at %0d + %0d",
         phc_chk_rq_head_slot,
         phc_chk_rd_over_cycles_q,
         phc_chk_rd_bound,
@@ -895,14 +886,13 @@ module phc_sch_chk (
         phc_chk_older,
         phc_chk_rd_claims_q,
         phc_chk_claim,
-        phc_chk_reopen,
-        phc_chk_rd_spacing_q
+        phc_chk_reopen
     );
   a_write_wait :
   assert property (@(posedge clk) disable iff (!rst_n) phc_chk_wr_over_cycles_q <= phc_chk_wr_bound)
   else
     $error(
-        "write slot %0d waited %0d cycles past the age cap, bound %0d: base %0d, %0d older reads to its bank at %0d cycles, %0d claims at %0d + %0d, same-group distances %0d",
+        "write slot %0d waited %0d cycles past the age cap, bound %0d: base %0d, %0d older reads to its bank at %0d cycles, %0d claims at %0d + %0d",
         phc_chk_wq_head_slot,
         phc_chk_wr_over_cycles_q,
         phc_chk_wr_bound,
@@ -911,8 +901,7 @@ module phc_sch_chk (
         phc_chk_older,
         phc_chk_wr_claims_q,
         phc_chk_claim,
-        phc_chk_reopen,
-        phc_chk_wr_spacing_q
+        phc_chk_reopen
     );
 
   // longest waits and least slack, for the test logs

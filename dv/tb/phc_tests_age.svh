@@ -129,9 +129,9 @@
   int behind_streams;
 
   // Wait bound of the interface specification from the active table, for a unit with the given
-  // count of older units of the other queue (k), claims (n) and same-group distances (g)
+  // count of older units of the other queue (k) and claims (n)
   function automatic int wait_bound(phc_dev_pkg::phc_timing_t t, bit write, int min_batch,
-                                    int older, int claims, bit all_bank, int same_group);
+                                    int older, int claims, bit all_bank);
     int close = sched_closing(t);
     int act_gap = (t.rrd_l > t.rrd_s) ? t.rrd_l : t.rrd_s;
     int open = ((t.rp > t.rc) ? t.rp : t.rc) + ((act_gap > t.faw) ? act_gap : t.faw);
@@ -146,33 +146,7 @@
     int reopen = open + ((t.rcd_rd > t.rcd_wr) ? t.rcd_rd : t.rcd_wr) + 2 * col;
     int exit = t.pd + t.xp + 5;
     return (min_batch + 1) * (miss_rd + miss_wr + 2 * col) + turn + older * older_cost +
-        (write ? miss_wr : miss_rd) + 2 * col + exit + 5 + 8 * room + claims * (claim + reopen) +
-        same_group;
-  endfunction
-
-  // Sum of the distances of the column commands in (from, to] that follow the column command before
-  // them in the same direction and bank group by fewer than tCCD_S cycles
-  function automatic int wait_same_group(int pc, int ccd_s, longint from, longint to);
-    int total = 0;
-    bit seen = 1'b0;
-    longint last_cycle = 0;
-    int last_group = 0;
-    bit last_write = 1'b0;
-    foreach (sched_log[i]) begin
-      bit write;
-      int group;
-      if (sched_log[i].pc != pc || sched_log[i].kind < SCHED_COL) continue;
-      write = sched_log[i].kind - SCHED_COL >= int'(PHC_COL_WR);
-      group = sched_log[i].bank / 4;
-      if (seen && sched_log[i].cycle > from && sched_log[i].cycle <= to && write == last_write &&
-          group == last_group && sched_log[i].cycle - last_cycle < longint'(ccd_s))
-        total += int'(sched_log[i].cycle - last_cycle);
-      seen = 1'b1;
-      last_cycle = sched_log[i].cycle;
-      last_group = group;
-      last_write = write;
-    end
-    return total;
+        (write ? miss_wr : miss_rd) + 2 * col + exit + 5 + 8 * room + claims * (claim + reopen);
   endfunction
 
   // single units to one bank, each to a row of its own
@@ -278,7 +252,7 @@
     issued_before = behind_cols(pc, !write, bank, 0, entered + 1);
     queued = older + 1 - issued_before;
     passed = behind_cols(pc, !write, bank, entered, head_col);
-    bound = wait_bound(t, write, min_batch, queued, 2, 1'b0, 0);
+    bound = wait_bound(t, write, min_batch, queued, 2, 1'b0);
     wait_cycles = (head_col == SCHED_NONE ? cycle_count : head_col) - entered - longint'(cap);
     $display("%s: %s column command %0d cycles past the cap, %0d older units queued to bank %0d, %0d columns of the other direction before it, bound %0d",
              label, write ? string'("write") : string'("read"), wait_cycles, queued, bank, passed, bound);
@@ -317,10 +291,9 @@
   localparam int ONE_GROUP_CYCLES = 70000;
   localparam int SPACING_LONG = 255;
 
-  // With tCCD_S above tCCD_L, row hits of one bank group can follow each other at tCCD_L, and each
-  // restarts the tCCD_S that a read in another group needs. A stream of younger hits in bank group 1
-  // therefore holds the promoted read of bank group 0 for as long as the stream lasts, which the
-  // bound allows through its same-group term.
+  // With tCCD_S above tCCD_L, younger row hits of bank group 1 can follow each other at tCCD_L, and
+  // each would restart the tCCD_S that the promoted read of bank group 0 needs. Once the read's row is
+  // open they wait for it, so it issues within the bound while the stream goes on.
   task automatic test_promoted_read_ccd_s_group_stream();
     phc_dev_pkg::phc_timing_t t = sched_table();
     string label = "promoted_read_ccd_s_group_stream";
@@ -334,7 +307,7 @@
     longint entered;
     longint head_col;
     longint wait_cycles;
-    int same_group;
+    longint stopped;
     int bound;
 
     t.ccd_s = SPACING_LONG;
@@ -359,23 +332,242 @@
     entered = cycle_count;
     repeat (GROUP_STREAM_CYCLES) @(posedge clk);
     starve_stream_end();
+    stopped = cycle_count;
     wait_idle();
     sched_log_on = 1'b0;
 
     head_col = sched_find_col(pc, 1'b0, bank, entered);
     wait_cycles = (head_col == SCHED_NONE ? cycle_count : head_col) - entered - longint'(cap);
-    same_group = wait_same_group(pc, t.ccd_s, entered + longint'(cap), head_col);
-    bound = wait_bound(t, 1'b0, min_batch, 0, 2, 1'b0, same_group);
-    $display("%s: read column command %0d cycles past the cap, same-group term %0d, bound %0d",
-             label, wait_cycles, same_group, bound);
+    bound = wait_bound(t, 1'b0, min_batch, 0, 2, 1'b0);
+    $display("%s: read column command %0d cycles past the cap, stream stopped at %0d, bound %0d",
+             label, wait_cycles, stopped, bound);
     check(head_col != SCHED_NONE && head.done && !head.bad, $sformatf(
           "%s: %s did not complete cleanly", label, head.describe()));
-    check(wait_cycles > longint'(GROUP_STREAM_CYCLES / 2), $sformatf(
-          "%s: the read issued %0d cycles past the cap, the stream did not hold it", label,
+    check(head_col != SCHED_NONE && head_col < stopped, $sformatf(
+          "%s: the read issued %0d cycles past the cap, after the stream stopped", label,
           wait_cycles));
     check(wait_cycles <= longint'(bound + BEHIND_FRONT), $sformatf(
           "%s: the read issued %0d cycles past the age cap, bound %0d", label, wait_cycles,
           bound + BEHIND_FRONT));
+  endtask
+
+  // promoted unit behind a row-hit stream of another bank group
+
+  localparam int OTHER_GROUP_READ_LEAD = 300;
+  localparam int OTHER_GROUP_WRITE_LEAD = 328;
+  localparam int OTHER_GROUP_AFTER = 20000;
+  localparam int OTHER_GROUP_READ_DEPTH = 48;
+  localparam int OTHER_GROUP_WRITE_DEPTH = 24;
+  localparam int OTHER_GROUP_DRAIN = 5000;
+
+  typedef struct {
+    longint cycle;
+    bit write;
+    int bank;
+    int col;
+  } other_group_col_t;
+
+  bit other_group_log_on;
+  int other_group_pc;
+  other_group_col_t other_group_cols[$];
+  bit other_group_stop;
+  bit other_group_running;
+  phc_axi_burst other_group_sent[$];
+
+  // column commands with their columns, which the WR of each write is matched by
+  always @(posedge clk) begin
+    if (other_group_log_on && dev_reset_n === 1'b1 && col_valid[other_group_pc] === 1'b1)
+      other_group_cols.push_back('{cycle_count, col_type[other_group_pc*2+1],
+                                  int'({col_bg[other_group_pc*2+:2], col_ba[other_group_pc*2+:2]}),
+                                  int'(col_addr[other_group_pc*4+:4])});
+  end
+
+  // single units to one row in the four banks of bank group 1, at random banks, columns and IDs 1 to
+  // 15, a new one whenever fewer than depth are outstanding
+  task automatic other_group_stream(bit write, int pc, int row, int depth);
+    phc_axi_burst live[$];
+    phc_axi_burst open[$];
+    other_group_running = 1'b1;
+    while (!other_group_stop) begin
+      open.delete();
+      foreach (live[i]) if (!live[i].done) open.push_back(live[i]);
+      live = open;
+      if (live.size() < depth) begin
+        phc_axi_burst burst = unit_burst(write, 8'($urandom_range(15, 1)),
+                                         mode0_addr(pc, 1, $urandom_range(3), row, $urandom_range(15)));
+        queue_burst(burst);
+        live.push_back(burst);
+        other_group_sent.push_back(burst);
+      end else begin
+        @(posedge clk);
+      end
+    end
+    other_group_running = 1'b0;
+  endtask
+
+  // Last cycle by which every stream unit that came before the odd unit has taken its column
+  // command. A read has taken it by its R beat. Writes to one unit are performed in AW order, so the
+  // n-th write to a unit has the n-th WR to it.
+  function automatic longint other_group_older_done(bit write, longint odd_hs, output int missing);
+    longint last = 0;
+    int seen[int];
+    int taken[int];
+    missing = 0;
+    foreach (other_group_sent[i]) begin
+      phc_axi_burst burst = other_group_sent[i];
+      int key;
+      int rank;
+      longint found = SCHED_NONE;
+      if (burst.hs_time < 0 || burst.hs_time >= odd_hs) continue;
+      if (!write) begin
+        if (burst.first_r_time > last) last = burst.first_r_time;
+        if (burst.first_r_time < 0) missing++;
+        continue;
+      end
+      key = int'(burst.addr[14:13]) * 16 + int'(burst.addr[12:9]);
+      rank = seen.exists(key) ? seen[key] : 0;
+      seen[key] = rank + 1;
+      taken[key] = 0;
+      foreach (other_group_cols[j]) begin
+        if (other_group_cols[j].write && other_group_cols[j].bank == 4 + int'(burst.addr[14:13]) &&
+            other_group_cols[j].col == int'(burst.addr[12:9])) begin
+          if (taken[key] == rank) begin
+            found = other_group_cols[j].cycle;
+            break;
+          end
+          taken[key]++;
+        end
+      end
+      if (found == SCHED_NONE) missing++;
+      else if (found > last) last = found;
+    end
+    return last;
+  endfunction
+
+  // Point 0 runs its reset table apart from tCCD_L 2 and the given tCCD_S, loaded through a switch,
+  // with refresh off, SCH_AGE.CAP 1, MIN_BATCH 0 and watermarks of 32 and 0. The stream runs alone,
+  // then one unit of the same direction goes to a closed bank of bank group 0 and is promoted, and
+  // the stream goes on. The unit must take its column command within the wait bound and before the
+  // stream stops. Its wait is taken to start once it has reached the age cap and every stream unit
+  // ahead of it has issued.
+  task automatic other_group_run(string label, bit write, int pc, int ccd_s);
+    phc_dev_pkg::phc_timing_t t = phc_dev_pkg::reset_table(0);
+    int row = $urandom_range(1000, 30000);
+    int bank = sched_bank(0, $urandom_range(3));
+    int cap = 1;
+    int min_batch = 0;
+    string kind = write ? "write" : "read";
+    phc_axi_burst odd;
+    longint entered;
+    longint older_done;
+    longint start;
+    longint odd_act;
+    longint odd_col;
+    longint stopped;
+    longint wait_cycles;
+    int missing;
+    int passed = 0;
+    int bound;
+
+    wait_idle();
+    t.ccd_l = 2;
+    t.ccd_s = ccd_s;
+    program_table(0, t);
+    set_refresh(int'(PHC_REF_OFF), 1, 8, 4, 0, 6, 1);
+    dev_refresh_cfg(int'(PHC_REF_OFF), 8);
+    apb_write(PHC_R_SCH_WM, 32'd32 | 32'(min_batch) << 16);
+    apb_write(PHC_R_SCH_AGE, 32'(cap));
+    apb_write(PHC_R_PD, 32'(PHC_CFG_RST_PD_IDLE) << 16);
+    switch_point(0);
+    check_rules(label, int'(PHC_REF_OFF), 8, 4, 1'b0);
+    backpressure(0, 100);
+    t = sched_table();
+
+    // stream, odd unit, stream
+    other_group_cols.delete();
+    other_group_sent.delete();
+    other_group_pc = pc;
+    other_group_log_on = 1'b1;
+    sched_log.delete();
+    sched_log_on = 1'b1;
+    other_group_stop = 1'b0;
+    fork
+      other_group_stream(write, pc, row, write ? OTHER_GROUP_WRITE_DEPTH : OTHER_GROUP_READ_DEPTH);
+    join_none
+    repeat (write ? OTHER_GROUP_WRITE_LEAD : OTHER_GROUP_READ_LEAD) @(posedge clk);
+    odd = unit_burst(write, 8'd0, mode0_addr(pc, 0, bank % 4, row, $urandom_range(15)));
+    queue_burst(odd);
+    while (!odd.hs_done || (write && odd.w_sent < odd.beats)) @(posedge clk);
+    entered = cycle_count;
+    repeat (OTHER_GROUP_AFTER) @(posedge clk);
+    other_group_stop = 1'b1;
+    while (other_group_running) @(posedge clk);
+    stopped = cycle_count;
+    wait_idle();
+
+    // a write has its B before its WR
+    odd_col = sched_find_col(pc, write, bank, odd.hs_time);
+    while (odd_col == SCHED_NONE && cycle_count < stopped + OTHER_GROUP_DRAIN) begin
+      repeat (16) @(posedge clk);
+      odd_col = sched_find_col(pc, write, bank, odd.hs_time);
+    end
+    sched_log_on = 1'b0;
+    other_group_log_on = 1'b0;
+
+    // wait against the bound, k 0 and n 2 with refresh off
+    older_done = other_group_older_done(write, odd.hs_time, missing);
+    start = (older_done + 1 > entered + longint'(cap)) ? older_done + 1 : entered + longint'(cap);
+    odd_act = sched_find(pc, int'(PHC_ROW_ACT), bank, odd.hs_time);
+    wait_cycles = (odd_col == SCHED_NONE ? cycle_count : odd_col) - start;
+    if (wait_cycles < 0) wait_cycles = 0;
+    bound = wait_bound(t, write, min_batch, 0, 2, 1'b0);
+    foreach (other_group_cols[i])
+    if (other_group_cols[i].cycle > odd_act && other_group_cols[i].cycle < odd_col &&
+        other_group_cols[i].bank / 4 == 1)
+      passed++;
+    $display("%s: tCCD_S %0d, PC%0d, %s to bank %0d entered at %0d, units ahead of it issued by %0d, ACT at %0d, column command at %0d with %0d stream columns between, stream stopped at %0d, wait %0d, bound %0d",
+             label, ccd_s, pc, kind, bank, entered, older_done, odd_act, odd_col, passed, stopped,
+             wait_cycles, bound);
+
+    check(missing == 0, $sformatf("%s: %0d stream units ahead of the %s have no column command",
+                                  label, missing, kind));
+    check(odd.done && !odd.bad, $sformatf("%s: %s did not complete cleanly", label,
+                                          odd.describe()));
+    check(odd_col != SCHED_NONE, $sformatf(
+          "%s: tCCD_S %0d, PC%0d, the %s of bank group 0 took no column command within %0d cycles of the stream stopping at %0d",
+          label, ccd_s, pc, kind, OTHER_GROUP_DRAIN, stopped));
+    check(odd_col == SCHED_NONE || odd_col < stopped, $sformatf(
+          "%s: tCCD_S %0d, PC%0d, the %s of bank group 0 took its column command at %0d, after the stream stopped at %0d",
+          label, ccd_s, pc, kind, odd_col, stopped));
+    check(wait_cycles <= longint'(bound + BEHIND_FRONT), $sformatf(
+          "%s: tCCD_S %0d, PC%0d, the %s of bank group 0 waited %0d cycles past the age cap, bound %0d",
+          label, ccd_s, pc, kind, wait_cycles, bound + BEHIND_FRONT));
+    foreach (other_group_sent[i])
+    check(other_group_sent[i].done && !other_group_sent[i].bad, $sformatf(
+          "%s: %s did not complete cleanly", label, other_group_sent[i].describe()));
+  endtask
+
+  task automatic test_promoted_read_behind_other_group_stream();
+    other_group_run("promoted_read_behind_other_group_stream", 1'b0, 1, 13);
+  endtask
+
+  task automatic test_promoted_write_behind_other_group_stream();
+    other_group_run("promoted_write_behind_other_group_stream", 1'b1, 1, 8);
+  endtask
+
+  // further tCCD_S values on both pseudo-channels
+  task automatic other_group_sweep(string label, bit write);
+    int spacings[3] = '{20, 22, 35};
+    for (int pc = 0; pc < 2; pc++)
+      foreach (spacings[i]) other_group_run(label, write, pc, spacings[i]);
+  endtask
+
+  task automatic test_promoted_read_behind_other_group_stream_ccd_s_sweep();
+    other_group_sweep("promoted_read_behind_other_group_stream_ccd_s_sweep", 1'b0);
+  endtask
+
+  task automatic test_promoted_write_behind_other_group_stream_ccd_s_sweep();
+    other_group_sweep("promoted_write_behind_other_group_stream_ccd_s_sweep", 1'b1);
   endtask
 
 `ifndef PHC_GATE
@@ -507,6 +699,12 @@
       "promoted_write_behind_read_misses": fork test_promoted_write_behind_read_misses(); join
       "promoted_read_behind_write_misses": fork test_promoted_read_behind_write_misses(); join
       "promoted_read_ccd_s_group_stream": fork test_promoted_read_ccd_s_group_stream(); join
+      "promoted_read_behind_other_group_stream": fork test_promoted_read_behind_other_group_stream(); join
+      "promoted_write_behind_other_group_stream": fork test_promoted_write_behind_other_group_stream(); join
+      "promoted_read_behind_other_group_stream_ccd_s_sweep":
+      fork test_promoted_read_behind_other_group_stream_ccd_s_sweep(); join
+      "promoted_write_behind_other_group_stream_ccd_s_sweep":
+      fork test_promoted_write_behind_other_group_stream_ccd_s_sweep(); join
 `ifndef PHC_GATE
       "promoted_wait_one_group_ccd_l": fork test_promoted_wait_one_group_ccd_l(); join
       "promoted_wait_random_ccd_l_per_bank": fork test_promoted_wait_random_ccd_l_per_bank(); join
