@@ -729,9 +729,14 @@ Scheduler and read return path
      - ``promoted_wait_one_group_ccd_l``, ``promoted_wait_random_ccd_l_per_bank``,
        ``promoted_wait_random_ccd_s_all_bank``
      -
-   * - A promoted read held by younger row hits of another bank group while tCCD_S exceeds tCCD_L, within
-       the bound through its same-group term
-     - ``promoted_read_ccd_s_group_stream``
+   * - Once a promoted unit's row is open, no younger unit of its queue takes a column command, so a
+       promoted read or write behind a row-hit stream of another bank group with tCCD_S above tCCD_L issues
+       within the wait bound while the stream goes on (tCCD_L 2, tCCD_S 8 to 35 and 255, both
+       pseudo-channels)
+     - ``promoted_read_behind_other_group_stream``, ``promoted_write_behind_other_group_stream``,
+       ``promoted_read_behind_other_group_stream_ccd_s_sweep``,
+       ``promoted_write_behind_other_group_stream_ccd_s_sweep``, ``promoted_read_ccd_s_group_stream``, and
+       ``a_rd_promoted_open_first`` and ``a_wr_promoted_open_first`` of the scheduler checker in every test
      -
    * - Read and write waits past the age cap within the wait bound under all-bank refresh in continuous
        mode at tREFIab 32 and tRFCab 1
@@ -965,12 +970,10 @@ The wait bound past the age cap (Interface specification, Wait bound) is derived
 by the scheduler checker in every test, but it is not proved. Every column command it counts is allowed a
 row miss and the longer of tCCD_L and tCCD_S, and every older unit of the other queue to the unit's bank
 counts as a row miss with both turnarounds. In the age, starvation and scheduler lists the longest wait is
-0.49 of its bound (``promoted_read_ccd_s_group_stream``), and the least slack is 292 cycles
-(``promoted_read_bg_stream``). With tCCD_S above tCCD_L the bound follows the traffic through its
-same-group term, so it limits such a wait only as far as the row hits that cause it stop. The starvation
-tests keep their own limit (``starve_bound``), an earlier form of the bound without the column spacing of
-each counted column command and with the units of the other queue at the column-command rate. They meet
-it, and the checker asserts the stated bound in the same runs.
+15,823 cycles, 0.42 of its bound (``promoted_wait_one_group_ccd_l``), and the least slack is 291 cycles
+(``promoted_read_bg_stream``). The starvation tests keep their own limit (``starve_bound``), an earlier
+form of the bound without the column spacing of each counted column command and with the units of the other
+queue at the column-command rate. They meet it, and the checker asserts the stated bound in the same runs.
 
 The refresh proofs' harness takes a claimed bank as closed from the cycle the tracker shows it closed.
 After an RDA or WRA the bank's internal precharge is still pending then, so its REF comes later than the
