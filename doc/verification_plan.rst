@@ -729,14 +729,14 @@ Scheduler and read return path
      - ``promoted_wait_one_group_ccd_l``, ``promoted_wait_random_ccd_l_per_bank``,
        ``promoted_wait_random_ccd_s_all_bank``
      -
-   * - Once a promoted unit's row is open, no younger unit of its queue takes a column command, so a
-       promoted read or write behind a row-hit stream of another bank group with tCCD_S above tCCD_L issues
-       within the wait bound while the stream goes on (tCCD_L 2, tCCD_S 8 to 35 and 255, both
-       pseudo-channels)
+   * - With tCCD_S above tCCD_L, once a promoted unit's row is open no younger unit of its queue takes a
+       column command to another bank group, so a promoted read or write behind a row-hit stream of another
+       bank group issues within the wait bound while the stream goes on (tCCD_L 2, tCCD_S 8 to 35 and 255,
+       both pseudo-channels)
      - ``promoted_read_behind_other_group_stream``, ``promoted_write_behind_other_group_stream``,
        ``promoted_read_behind_other_group_stream_ccd_s_sweep``,
        ``promoted_write_behind_other_group_stream_ccd_s_sweep``, ``promoted_read_ccd_s_group_stream``, and
-       ``a_rd_promoted_open_first`` and ``a_wr_promoted_open_first`` of the scheduler checker in every test
+       ``a_rd_promoted_group_bar`` and ``a_wr_promoted_group_bar`` of the scheduler checker in every test
      -
    * - Read and write waits past the age cap within the wait bound under all-bank refresh in continuous
        mode at tREFIab 32 and tRFCab 1

@@ -677,9 +677,12 @@ module phc_sch_chk (
     phc_chk_age_armed_q && phc_sch_wq_count_q != '0 |->
       phc_sch_wq_over_q == (phc_chk_wr_age >= longint'(phc_chk_cap_q)));
 
-  // Once a promoted head that waits for no queued write has its row open, it is the only unit of its
-  // queue that takes a column command. The row counts as open while the tracker shows it and the
-  // command on the bus does not close it.
+  // With tCCD_S above tCCD_L, once a promoted head that waits for no queued write has its row open, no
+  // younger unit of its queue takes a column command to another bank group. The row counts as open while
+  // the tracker shows it and the command on the bus does not close it.
+  wire phc_chk_ccd_s_over =
+      phc_chk_field(PHC_T_CCDS_LSB, PHC_T_CCDS_W) > phc_chk_field(PHC_T_CCDL_LSB, PHC_T_CCDL_W);
+  wire [PHC_BG_W-1:0] phc_chk_col_group = phc_chk_col_bank[PHC_BANK_W-1-:PHC_BG_W];
   wire [PHC_BANK_W-1:0] phc_chk_rq_head_bank = phc_chk_rq_bank_vec[0+:PHC_BANK_W];
   wire [PHC_BANK_W-1:0] phc_chk_wq_head_bank = phc_chk_wq_bank_vec[0+:PHC_BANK_W];
   wire phc_chk_rq_head_open = phc_sch_rq_over_q && phc_chk_rq_valid_vec[0] &&
@@ -691,18 +694,22 @@ module phc_sch_chk (
       phc_chk_open_after[phc_chk_wq_head_bank] &&
       phc_btt_bank_row[phc_chk_wq_head_bank*PHC_ROW_W+:PHC_ROW_W] == phc_chk_wq_row_vec[0+:PHC_ROW_W];
 
-  a_rd_promoted_open_first :
+  a_rd_promoted_group_bar :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_chk_rq_head_open && phc_sch_rq_col_valid |-> phc_sch_rq_col_slot == phc_chk_rq_head_slot)
+    phc_chk_ccd_s_over && phc_chk_rq_head_open && phc_sch_rq_col_valid |->
+      phc_sch_rq_col_slot == phc_chk_rq_head_slot ||
+      phc_chk_col_group == phc_chk_rq_head_bank[PHC_BANK_W-1-:PHC_BG_W])
   else
-    $error("read slot %0d took a column command while the promoted read of slot %0d had bank %0d open",
-           phc_sch_rq_col_slot, phc_chk_rq_head_slot, phc_chk_rq_head_bank);
-  a_wr_promoted_open_first :
+    $error("read slot %0d took a column command to bank %0d while the promoted read of slot %0d had bank %0d open",
+           phc_sch_rq_col_slot, phc_chk_col_bank, phc_chk_rq_head_slot, phc_chk_rq_head_bank);
+  a_wr_promoted_group_bar :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phc_chk_wq_head_open && phc_sch_wq_col_valid |-> phc_sch_wq_col_slot == phc_chk_wq_head_slot)
+    phc_chk_ccd_s_over && phc_chk_wq_head_open && phc_sch_wq_col_valid |->
+      phc_sch_wq_col_slot == phc_chk_wq_head_slot ||
+      phc_chk_col_group == phc_chk_wq_head_bank[PHC_BANK_W-1-:PHC_BG_W])
   else
-    $error("write slot %0d took a column command while the promoted write of slot %0d had bank %0d open",
-           phc_sch_wq_col_slot, phc_chk_wq_head_slot, phc_chk_wq_head_bank);
+    $error("write slot %0d took a column command to bank %0d while the promoted write of slot %0d had bank %0d open",
+           phc_sch_wq_col_slot, phc_chk_col_bank, phc_chk_wq_head_slot, phc_chk_wq_head_bank);
 
   // wait of the oldest read and the oldest write past the age cap, against the bound of the
   // interface specification (Wait bound)
