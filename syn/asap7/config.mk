@@ -101,10 +101,6 @@ endif
 ifneq ($(filter phc_sch_rq phc_sch_wq,$(PHC_UNIT)),)
 export PDN_TCL = $(PHC_ROOT)/syn/asap7/queue_pdn.tcl
 export CORE_UTILIZATION = 35
-# Each detailed-routing thread holds the routing grid of its worker, and the read queue's first pass grew
-# past 15 GB halfway through with every core, so detailed routing of a queue runs on fewer threads.
-export PHC_ROUTE_THREADS ?= 3
-export PRE_DETAIL_ROUTE_TCL = $(PHC_ROOT)/syn/asap7/route_threads.tcl
 endif
 
 # At 35% the read queue's die (147.6 um) made detailed routing outgrow the machine's memory. At 45% global

@@ -1,1 +1,0 @@
-set_thread_count $::env(PHC_ROUTE_THREADS)
