@@ -169,8 +169,7 @@ while layout is incomplete.
 - `ref_close_earliest` (seed 219) fails its own stimulus check in the all-bank phase: 9 of 40 forced closes have their PREA at the column stop, where at least 10 are expected. Every PREA and REF of the test came at the first cycle timing allows and the per-bank phases pass (listed).
 - The refresh proofs take a claimed bank as closed once the tracker shows it closed. After an RDA or WRA the bank still has its internal precharge pending, so its REF comes later than the proof assumes, and the proofs do not cover a claim whose last hit auto-precharges (Verification plan, Known weaknesses).
 - Under all-bank refresh in continuous mode with a short interval (tREFIab 32), the first ACT after a REFab can go to a read whose bank a promoted write then precharges, because during a claim the batch turns every cycle and the promoted head has no row priority. In one such run R beats fell by about a sixth. It is not a configuration of the targets.
-- The wait bound past the age cap is loose: the longest wait seen in any run is 0.49 of its bound, in `promoted_read_ccd_s_group_stream` (Verification plan, Known weaknesses).
-- With tCCD_S above tCCD_L, which the register constraints allow, younger row hits of another bank group can follow each other at tCCD_L and hold a promoted unit for as long as they keep arriving, because each restarts the tCCD_S that the unit needs. The wait bound covers this only through its term g, which grows with that stream, so such a table has no fixed bound (Interface specification, Wait bound).
+- The wait bound past the age cap is loose: the longest wait seen in the age, starvation and scheduler lists is 0.42 of its bound, in `promoted_wait_one_group_ccd_l` (Verification plan, Known weaknesses).
 - The specification requires the PHY to be reset with the block (Interface specification, Reset). A PHY that is not, with a very short INIT.RESET_HOLD written before the grant, could return a beat of a read issued before the reset while a new read is outstanding, and the beat would be taken as that read's data. The design does not detect it.
 - The power unit decides PDE, SRE, SRX and the PREA of a switch from the trackers' readiness, which looks one cycle ahead, and its command reaches the buses two cycles after the decision, so each can follow its first legal cycle by one cycle (Interface specification, Issue of power commands). Its own command sequences (MRS after MRS, PDX after PDE, MR0 after SRX) are spaced exactly.
 - The debt-bound constraints take the power-down exit term inside a maximum with the claim's close, on the argument that REFWAIT runs during the exit and no column reaches the bank before PDX. The refresh proofs have no power-down, so the argument is checked only by `pd_hold_debt_bound` and the refresh checker, not proved.
