@@ -44,6 +44,7 @@ module phc_sch_formal #(
   always_ff @(posedge clk) phc_frm_init_q <= 1'b0;
   wire rst_n = !phc_frm_init_q;
 
+  logic phc_frm_col_ready;
   logic phc_frm_col_valid;
   logic [3:0] phc_frm_col_bank;
   logic [14:0] phc_frm_col_row;
@@ -93,7 +94,7 @@ module phc_sch_formal #(
       .phc_sch_q_age_cap        (phc_frm_age_cap),
       .phc_sch_q_claim          (phc_frm_claim),
       .phc_sch_q_force          (phc_frm_force),
-      .phc_sch_q_col_valid      (phc_frm_col_valid),
+      .phc_sch_q_col_ready      (phc_frm_col_ready),
       .phc_sch_q_col_bank       (phc_frm_col_bank),
       .phc_sch_q_col_row        (phc_frm_col_row),
       .phc_sch_q_col_col        (phc_frm_col_col),
@@ -116,17 +117,22 @@ module phc_sch_formal #(
       .phc_sch_q_head_pick      (),
       .phc_sch_q_over_q         (),
       .phc_sch_q_older_hit_q    (),
-      .phc_sch_q_search_link    (),
+      .phc_sch_q_search_hit     (),
+      .phc_sch_q_search_pick    (),
       .phc_sch_q_search_slot    (),
       .phc_sch_q_hit_ge1        (),
       .phc_sch_q_hit_ge2        (),
       .phc_sch_q_queue_hit      (),
       .phc_sch_q_busy_d         (),
+      .phc_sch_q_busy_issue_d   (),
       .phc_sch_q_progress_head  (),
       .phc_sch_q_progress_hit   (),
       .phc_sch_q_progress_miss  (),
       .phc_sch_q_count_q        (phc_frm_count)
   );
+
+  // the column command, enabled as the scheduler does
+  assign phc_frm_col_valid = phc_frm_col_enable && phc_frm_col_ready;
 
   // ghost record per slot: queued, the slots queued before it, its fields, and whether it still
   // waits for the write it was linked to

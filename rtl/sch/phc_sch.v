@@ -154,6 +154,8 @@ module phc_sch (
   wire phc_sch_batch;
   wire phc_sch_rq_col_enable;
   wire phc_sch_wq_col_enable;
+  wire phc_sch_rq_col_valid;
+  wire phc_sch_wq_col_valid;
   reg [PHC_C_MIN_BATCH_W-1:0] phc_sch_batch_cnt_q;
   reg phc_sch_promo_done_q;
   reg [PHC_BG_W-1:0] phc_sch_last_bg_q;
@@ -204,8 +206,8 @@ module phc_sch (
   wire [PHC_COL_W-1:0] phc_sch_ins_col = phc_fe_rq_valid ? phc_fe_rq_col : phc_fe_wq_col;
 
   // queue interface
-  wire phc_sch_rq_col_valid;
-  wire phc_sch_wq_col_valid;
+  wire phc_sch_rq_col_ready;
+  wire phc_sch_wq_col_ready;
   wire phc_sch_rq_col_ap;
   wire phc_sch_wq_col_ap;
   wire [PHC_BANK_W-1:0] phc_sch_rq_col_bank;
@@ -253,12 +255,14 @@ module phc_sch (
   wire phc_sch_wq_over_q;
   wire [PHC_NUM_BANK-1:0] phc_sch_rq_older_hit_q;
   wire [PHC_NUM_BANK-1:0] phc_sch_wq_older_hit_q;
-  wire phc_sch_wq_search_link;
+  wire phc_sch_wq_search_hit;
+  wire phc_sch_wq_search_pick;
   wire [PHC_WSLOT_W-1:0] phc_sch_wq_search_slot;
   // unused in one queue instance
   /* verilator lint_off UNUSEDSIGNAL */
   wire phc_sch_wq_head_link;
-  wire phc_sch_rq_search_link;
+  wire phc_sch_rq_search_hit;
+  wire phc_sch_rq_search_pick;
   wire [PHC_WSLOT_W-1:0] phc_sch_rq_search_slot;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [PHC_NUM_BANK-1:0] phc_sch_rq_ge1;
@@ -269,6 +273,8 @@ module phc_sch (
   wire [PHC_NUM_BANK-1:0] phc_sch_wq_queue_hit;
   wire [PHC_NUM_BANK-1:0] phc_sch_rq_busy_d;
   wire [PHC_NUM_BANK-1:0] phc_sch_wq_busy_d;
+  wire [PHC_NUM_BANK-1:0] phc_sch_rq_busy_issue_d;
+  wire [PHC_NUM_BANK-1:0] phc_sch_wq_busy_issue_d;
   wire phc_sch_rq_progress_head;
   wire phc_sch_wq_progress_head;
   wire [PHC_NUM_BANK-1:0] phc_sch_rq_progress_hit;
@@ -549,9 +555,9 @@ module phc_sch (
       (phc_sch_phy_row_addr_q == phc_sch_ins_row) :
       (phc_sch_ins_open && !phc_sch_upd_close[phc_sch_ins_bank]);
 
-  // links to the youngest matching write, which the write queue leaves out when that write issues
+  // links to the youngest matching write, unless the write queue issues it in this cycle
   wire phc_sch_wr_issue = phc_sch_wq_col_valid;
-  wire phc_sch_ins_link = phc_sch_wq_search_link;
+  wire phc_sch_ins_link = phc_sch_wq_search_hit && !(phc_sch_wq_col_enable && phc_sch_wq_search_pick);
 
   // a bank is precharged only with no hit queued to it, and a promoted entry skips the younger hits
   wire [PHC_NUM_BANK-1:0] phc_sch_promo_pre_ok = phc_btt_pre_ok & ~phc_sch_pre_mask;
@@ -599,7 +605,7 @@ module phc_sch (
       .phc_sch_q_age_cap(phc_sch_age_cap),
       .phc_sch_q_claim(phc_sch_claim),
       .phc_sch_q_force(phc_ref_force),
-      .phc_sch_q_col_valid(phc_sch_rq_col_valid),
+      .phc_sch_q_col_ready(phc_sch_rq_col_ready),
       .phc_sch_q_col_bank(phc_sch_rq_col_bank),
       .phc_sch_q_col_row(phc_sch_rq_col_row),
       .phc_sch_q_col_col(phc_sch_rq_col_col),
@@ -623,12 +629,14 @@ module phc_sch (
       .phc_sch_q_head_pick(phc_sch_rq_head_pick),
       .phc_sch_q_over_q(phc_sch_rq_over_q),
       .phc_sch_q_older_hit_q(phc_sch_rq_older_hit_q),
-      .phc_sch_q_search_link(phc_sch_rq_search_link),
+      .phc_sch_q_search_hit(phc_sch_rq_search_hit),
+      .phc_sch_q_search_pick(phc_sch_rq_search_pick),
       .phc_sch_q_search_slot(phc_sch_rq_search_slot),
       .phc_sch_q_hit_ge1(phc_sch_rq_ge1),
       .phc_sch_q_hit_ge2(phc_sch_rq_ge2),
       .phc_sch_q_queue_hit(phc_sch_rq_queue_hit),
       .phc_sch_q_busy_d(phc_sch_rq_busy_d),
+      .phc_sch_q_busy_issue_d(phc_sch_rq_busy_issue_d),
       .phc_sch_q_progress_head(phc_sch_rq_progress_head),
       .phc_sch_q_progress_hit(phc_sch_rq_progress_hit),
       .phc_sch_q_progress_miss(phc_sch_rq_progress_miss),
@@ -673,7 +681,7 @@ module phc_sch (
       .phc_sch_q_age_cap(phc_sch_age_cap),
       .phc_sch_q_claim(phc_sch_claim),
       .phc_sch_q_force(phc_ref_force),
-      .phc_sch_q_col_valid(phc_sch_wq_col_valid),
+      .phc_sch_q_col_ready(phc_sch_wq_col_ready),
       .phc_sch_q_col_bank(phc_sch_wq_col_bank),
       .phc_sch_q_col_row(phc_sch_wq_col_row),
       .phc_sch_q_col_col(phc_sch_wq_col_col),
@@ -697,12 +705,14 @@ module phc_sch (
       .phc_sch_q_head_pick(phc_sch_wq_head_pick),
       .phc_sch_q_over_q(phc_sch_wq_over_q),
       .phc_sch_q_older_hit_q(phc_sch_wq_older_hit_q),
-      .phc_sch_q_search_link(phc_sch_wq_search_link),
+      .phc_sch_q_search_hit(phc_sch_wq_search_hit),
+      .phc_sch_q_search_pick(phc_sch_wq_search_pick),
       .phc_sch_q_search_slot(phc_sch_wq_search_slot),
       .phc_sch_q_hit_ge1(phc_sch_wq_ge1),
       .phc_sch_q_hit_ge2(phc_sch_wq_ge2),
       .phc_sch_q_queue_hit(phc_sch_wq_queue_hit),
       .phc_sch_q_busy_d(phc_sch_wq_busy_d),
+      .phc_sch_q_busy_issue_d(phc_sch_wq_busy_issue_d),
       .phc_sch_q_progress_head(phc_sch_wq_progress_head),
       .phc_sch_q_progress_hit(phc_sch_wq_progress_hit),
       .phc_sch_q_progress_miss(phc_sch_wq_progress_miss),
@@ -753,7 +763,10 @@ module phc_sch (
   assign phc_sch_rq_col_enable = phc_sch_col_allowed && !phc_sch_batch;
   assign phc_sch_wq_col_enable = phc_sch_col_allowed && phc_sch_batch;
 
-  // the head issue for the other queue's older hits, with the enable applied here and not in the queue
+  // The enable reaches every entry of its queue through a wide buffer tree, so it is applied to the
+  // queues' picks here and enters the queues only for their own state.
+  assign phc_sch_rq_col_valid = phc_sch_rq_col_enable && phc_sch_rq_col_ready;
+  assign phc_sch_wq_col_valid = phc_sch_wq_col_enable && phc_sch_wq_col_ready;
   assign phc_sch_rq_head_issue = phc_sch_rq_col_enable && phc_sch_rq_head_pick;
   assign phc_sch_wq_head_issue = phc_sch_wq_col_enable && phc_sch_wq_head_pick;
 
@@ -776,7 +789,8 @@ module phc_sch (
       phc_sch_now_q <= phc_sch_now_q + 1'b1;
       phc_sch_any_hit_q <= phc_sch_any_hit_d;
       phc_sch_other_hit_q <= phc_sch_other_hit_d;
-      phc_sch_bank_busy_q <= phc_sch_rq_busy_d | phc_sch_wq_busy_d;
+      phc_sch_bank_busy_q <= (phc_sch_rq_col_enable ? phc_sch_rq_busy_issue_d : phc_sch_rq_busy_d) |
+          (phc_sch_wq_col_enable ? phc_sch_wq_busy_issue_d : phc_sch_wq_busy_d);
       if (phc_sch_col_win) phc_sch_last_bg_q <= phc_sch_col_win_bank[PHC_BANK_W-1-:PHC_BG_W];
       // the column of a turn cycle is the first of the new batch
       if (phc_sch_switch) begin

@@ -41,7 +41,7 @@ module phc_sch_queue #(
     phc_sch_q_age_cap,
     phc_sch_q_claim,
     phc_sch_q_force,
-    phc_sch_q_col_valid,
+    phc_sch_q_col_ready,
     phc_sch_q_col_bank,
     phc_sch_q_col_row,
     phc_sch_q_col_col,
@@ -65,12 +65,14 @@ module phc_sch_queue #(
     phc_sch_q_head_pick,
     phc_sch_q_over_q,
     phc_sch_q_older_hit_q,
-    phc_sch_q_search_link,
+    phc_sch_q_search_hit,
+    phc_sch_q_search_pick,
     phc_sch_q_search_slot,
     phc_sch_q_hit_ge1,
     phc_sch_q_hit_ge2,
     phc_sch_q_queue_hit,
     phc_sch_q_busy_d,
+    phc_sch_q_busy_issue_d,
     phc_sch_q_progress_head,
     phc_sch_q_progress_hit,
     phc_sch_q_progress_miss,
@@ -130,7 +132,7 @@ module phc_sch_queue #(
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_claim;
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_force;
 
-  output wire phc_sch_q_col_valid;
+  output wire phc_sch_q_col_ready;
   output reg [PHC_BANK_W-1:0] phc_sch_q_col_bank;
   output reg [PHC_ROW_W-1:0] phc_sch_q_col_row;
   output reg [PHC_COL_W-1:0] phc_sch_q_col_col;
@@ -157,13 +159,15 @@ module phc_sch_queue #(
   output reg phc_sch_q_over_q;
   output reg [PHC_NUM_BANK-1:0] phc_sch_q_older_hit_q;
 
-  output wire phc_sch_q_search_link;
+  output wire phc_sch_q_search_hit;
+  output wire phc_sch_q_search_pick;
   output reg [PHC_WSLOT_W-1:0] phc_sch_q_search_slot;
 
   output reg [PHC_NUM_BANK-1:0] phc_sch_q_hit_ge1;
   output reg [PHC_NUM_BANK-1:0] phc_sch_q_hit_ge2;
   output reg [PHC_NUM_BANK-1:0] phc_sch_q_queue_hit;
   output reg [PHC_NUM_BANK-1:0] phc_sch_q_busy_d;
+  output reg [PHC_NUM_BANK-1:0] phc_sch_q_busy_issue_d;
   output wire phc_sch_q_progress_head;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_progress_hit;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_progress_miss;
@@ -416,6 +420,7 @@ module phc_sch_queue #(
     phc_sch_q_older_hit_d = {PHC_NUM_BANK{1'b0}};
     phc_sch_q_older_second_hit_d = {PHC_NUM_BANK{1'b0}};
     phc_sch_q_busy_d = {PHC_NUM_BANK{1'b0}};
+    phc_sch_q_busy_issue_d = {PHC_NUM_BANK{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
       phc_sch_q_col_bank = phc_sch_q_col_bank |
           ({PHC_BANK_W{phc_sch_q_col_oh[i]}} & phc_sch_q_bank_q[i*PHC_BANK_W+:PHC_BANK_W]);
@@ -445,10 +450,15 @@ module phc_sch_queue #(
           ({PHC_NUM_BANK{phc_sch_q_valid_q[i] & phc_sch_q_flag_upd[i] & phc_sch_q_older_second[i]}} &
            phc_sch_q_bank_hot[i*PHC_NUM_BANK+:PHC_NUM_BANK]);
       phc_sch_q_busy_d = phc_sch_q_busy_d |
-          ({PHC_NUM_BANK{phc_sch_q_valid_q[i] & !(phc_sch_q_col_oh[i] & phc_sch_q_col_valid)}} &
+          ({PHC_NUM_BANK{phc_sch_q_valid_q[i]}} & phc_sch_q_bank_hot[i*PHC_NUM_BANK+:PHC_NUM_BANK]);
+      phc_sch_q_busy_issue_d = phc_sch_q_busy_issue_d |
+          ({PHC_NUM_BANK{phc_sch_q_valid_q[i] & !phc_sch_q_col_oh[i]}} &
            phc_sch_q_bank_hot[i*PHC_NUM_BANK+:PHC_NUM_BANK]);
     end
-    if (phc_sch_q_ins_valid) phc_sch_q_busy_d = phc_sch_q_busy_d | (BANK_ONE << phc_sch_q_ins_bank);
+    if (phc_sch_q_ins_valid) begin
+      phc_sch_q_busy_d = phc_sch_q_busy_d | (BANK_ONE << phc_sch_q_ins_bank);
+      phc_sch_q_busy_issue_d = phc_sch_q_busy_issue_d | (BANK_ONE << phc_sch_q_ins_bank);
+    end
   end
 
   // per-bank hit count of the registered flags, saturating at two, and the count of the entries of
@@ -521,7 +531,10 @@ module phc_sch_queue #(
   assign phc_sch_q_progress_hit = phc_sch_q_bank_go & phc_sch_q_free_hit;
   assign phc_sch_q_progress_miss = phc_sch_q_bank_go & phc_sch_q_free_miss & ~phc_sch_q_claim;
 
-  assign phc_sch_q_col_valid = phc_sch_q_col_enable && |phc_sch_q_bank_ready;
+  // The column enable comes from the batch turn and reaches every entry, so it is applied to the
+  // outputs in the scheduler and here only to the queue's own state.
+  assign phc_sch_q_col_ready = |phc_sch_q_bank_ready;
+  wire phc_sch_q_col_valid = phc_sch_q_col_enable && phc_sch_q_col_ready;
   assign phc_sch_q_act_valid = |(phc_sch_q_act_ok & phc_sch_q_act_any);
   assign phc_sch_q_row_valid = phc_sch_q_act_valid || |(phc_sch_q_pre_ok & phc_sch_q_pre_any) ||
       phc_sch_q_head_pre;
@@ -536,9 +549,8 @@ module phc_sch_queue #(
   assign phc_sch_q_second_old = phc_sch_q_old[1];
   assign phc_sch_q_head_pick = phc_sch_q_col_oh[0];
 
-  // the youngest match links the insert unless it is the entry that issues in this cycle
-  wire phc_sch_q_match_picked = |(phc_sch_q_match_oh & phc_sch_q_col_oh);
-  assign phc_sch_q_search_link = |phc_sch_q_match && !(phc_sch_q_col_enable && phc_sch_q_match_picked);
+  assign phc_sch_q_search_hit = |phc_sch_q_match;
+  assign phc_sch_q_search_pick = |(phc_sch_q_match_oh & phc_sch_q_col_oh);
 
   // removal shift and tail insert, with the enable applied last
   // the pick is empty unless a bank is ready, so the enable alone qualifies it

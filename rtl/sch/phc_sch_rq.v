@@ -36,7 +36,7 @@ module phc_sch_rq (
     phc_sch_q_age_cap,
     phc_sch_q_claim,
     phc_sch_q_force,
-    phc_sch_q_col_valid,
+    phc_sch_q_col_ready,
     phc_sch_q_col_bank,
     phc_sch_q_col_row,
     phc_sch_q_col_col,
@@ -60,12 +60,14 @@ module phc_sch_rq (
     phc_sch_q_head_pick,
     phc_sch_q_over_q,
     phc_sch_q_older_hit_q,
-    phc_sch_q_search_link,
+    phc_sch_q_search_hit,
+    phc_sch_q_search_pick,
     phc_sch_q_search_slot,
     phc_sch_q_hit_ge1,
     phc_sch_q_hit_ge2,
     phc_sch_q_queue_hit,
     phc_sch_q_busy_d,
+    phc_sch_q_busy_issue_d,
     phc_sch_q_progress_head,
     phc_sch_q_progress_hit,
     phc_sch_q_progress_miss,
@@ -120,7 +122,7 @@ module phc_sch_rq (
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_claim;
   input wire [PHC_NUM_BANK-1:0] phc_sch_q_force;
 
-  output wire phc_sch_q_col_valid;
+  output wire phc_sch_q_col_ready;
   output wire [PHC_BANK_W-1:0] phc_sch_q_col_bank;
   output wire [PHC_ROW_W-1:0] phc_sch_q_col_row;
   output wire [PHC_COL_W-1:0] phc_sch_q_col_col;
@@ -144,12 +146,14 @@ module phc_sch_rq (
   output wire phc_sch_q_head_pick;
   output wire phc_sch_q_over_q;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_older_hit_q;
-  output wire phc_sch_q_search_link;
+  output wire phc_sch_q_search_hit;
+  output wire phc_sch_q_search_pick;
   output wire [PHC_WSLOT_W-1:0] phc_sch_q_search_slot;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_hit_ge1;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_hit_ge2;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_queue_hit;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_busy_d;
+  output wire [PHC_NUM_BANK-1:0] phc_sch_q_busy_issue_d;
   output wire phc_sch_q_progress_head;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_progress_hit;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_progress_miss;
@@ -198,7 +202,7 @@ module phc_sch_rq (
       .phc_sch_q_age_cap(phc_sch_q_age_cap),
       .phc_sch_q_claim(phc_sch_q_claim),
       .phc_sch_q_force(phc_sch_q_force),
-      .phc_sch_q_col_valid(phc_sch_q_col_valid),
+      .phc_sch_q_col_ready(phc_sch_q_col_ready),
       .phc_sch_q_col_bank(phc_sch_q_col_bank),
       .phc_sch_q_col_row(phc_sch_q_col_row),
       .phc_sch_q_col_col(phc_sch_q_col_col),
@@ -222,12 +226,14 @@ module phc_sch_rq (
       .phc_sch_q_head_pick(phc_sch_q_head_pick),
       .phc_sch_q_over_q(phc_sch_q_over_q),
       .phc_sch_q_older_hit_q(phc_sch_q_older_hit_q),
-      .phc_sch_q_search_link(phc_sch_q_search_link),
+      .phc_sch_q_search_hit(phc_sch_q_search_hit),
+      .phc_sch_q_search_pick(phc_sch_q_search_pick),
       .phc_sch_q_search_slot(phc_sch_q_search_slot),
       .phc_sch_q_hit_ge1(phc_sch_q_hit_ge1),
       .phc_sch_q_hit_ge2(phc_sch_q_hit_ge2),
       .phc_sch_q_queue_hit(phc_sch_q_queue_hit),
       .phc_sch_q_busy_d(phc_sch_q_busy_d),
+      .phc_sch_q_busy_issue_d(phc_sch_q_busy_issue_d),
       .phc_sch_q_progress_head(phc_sch_q_progress_head),
       .phc_sch_q_progress_hit(phc_sch_q_progress_hit),
       .phc_sch_q_progress_miss(phc_sch_q_progress_miss),

@@ -157,10 +157,9 @@ if {[string match phc_sch_?q [current_design]]} {
   # The column row goes only to the scheduler's bound checker, which tests that every column command meets
   # a bank open to its row, so no flop of the scheduler receives it. It is kept as a port for that check.
   set_false_path -to [get_ports -quiet phc_sch_q_col_row*]
-  # The read queue's search outputs are unused, since only the write queue is searched for links. Its
-  # search link still passes from the column enable and the pick to the port, and is no path in the block.
+  # the read queue's search outputs are unused, since only the write queue is searched for links
   if {[current_design] eq "phc_sch_rq"} {
-    set_false_path -to [get_ports -quiet {phc_sch_q_search_link phc_sch_q_search_slot*}]
+    set_false_path -to [get_ports -quiet {phc_sch_q_search_hit phc_sch_q_search_pick phc_sch_q_search_slot*}]
   }
 }
 
