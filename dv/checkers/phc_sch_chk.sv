@@ -974,6 +974,6 @@ bind phc_sch phc_sch_chk u_phc_sch_chk (
     .phc_chk_rq_old_count(u_rq.u_queue.phc_sch_q_old_count_q),
     .phc_chk_wq_old_count(u_wq.u_queue.phc_sch_q_old_count_q),
     .phc_chk_rq_row_vec(u_rq.u_queue.phc_sch_q_row_q),
-    .phc_chk_rq_link_vec(u_rq.u_queue.phc_sch_q_link_q),
-    .phc_chk_wq_link_vec(u_wq.u_queue.phc_sch_q_link_q)
+    .phc_chk_rq_link_vec(u_rq.u_queue.phc_sch_q_link),
+    .phc_chk_wq_link_vec(u_wq.u_queue.phc_sch_q_link)
 );

@@ -82,7 +82,9 @@ module phc_sch_queue_chk #(
         phc_chk_row_q[phc_sch_q_ins_slot] <= phc_sch_q_ins_row;
         phc_chk_col_q[phc_sch_q_ins_slot] <= phc_sch_q_ins_col;
         phc_chk_link_slot_q[phc_sch_q_ins_slot] <= phc_sch_q_ins_link_slot;
-        phc_chk_wait_q[phc_sch_q_ins_slot] <= phc_sch_q_ins_link;
+        // a link to the write that issues in the insert cycle is cleared by that issue
+        phc_chk_wait_q[phc_sch_q_ins_slot] <= phc_sch_q_ins_link &&
+            !(phc_sch_q_wr_issue && (phc_sch_q_wr_issue_slot == phc_sch_q_ins_link_slot));
         phc_chk_next_seq_q <= phc_chk_next_seq_q + 1;
       end
     end

@@ -118,7 +118,6 @@ module phc_sch_formal #(
       .phc_sch_q_over_q         (),
       .phc_sch_q_older_hit_q    (),
       .phc_sch_q_search_hit     (),
-      .phc_sch_q_search_pick    (),
       .phc_sch_q_search_slot    (),
       .phc_sch_q_hit_ge1        (),
       .phc_sch_q_hit_ge2        (),
@@ -164,7 +163,8 @@ module phc_sch_formal #(
           phc_frm_row_q[t] <= phc_frm_ins_row;
           phc_frm_col_q[t] <= phc_frm_ins_col;
           phc_frm_link_slot_q[t] <= phc_frm_ins_link_slot;
-          phc_frm_wait_q[t] <= phc_frm_ins_link;
+          phc_frm_wait_q[t] <= phc_frm_ins_link &&
+              !(phc_frm_wr_issue && (phc_frm_wr_issue_slot == phc_frm_ins_link_slot));
           phc_frm_linked_q[t] <= phc_frm_ins_link;
         end
       end
@@ -210,7 +210,7 @@ module phc_sch_formal #(
               (u_q.phc_sch_q_link_slot_q[j*5+:5] == phc_frm_link_slot_q[t]))) begin
           phc_frm_fields_ok = 1'b0;
         end
-        if (u_q.phc_sch_q_link_q[j] != phc_frm_wait_q[t]) phc_frm_link_ok = 1'b0;
+        if (u_q.phc_sch_q_link[j] != phc_frm_wait_q[t]) phc_frm_link_ok = 1'b0;
         for (int k = 0; k < DEPTH; k++) begin
           // an entry further from the head was queued later
           if ((k > j) && phc_frm_valid[k] && !phc_frm_older_q[phc_frm_slot[k]][t]) phc_frm_age_ok = 1'b0;

@@ -256,13 +256,11 @@ module phc_sch (
   wire [PHC_NUM_BANK-1:0] phc_sch_rq_older_hit_q;
   wire [PHC_NUM_BANK-1:0] phc_sch_wq_older_hit_q;
   wire phc_sch_wq_search_hit;
-  wire phc_sch_wq_search_pick;
   wire [PHC_WSLOT_W-1:0] phc_sch_wq_search_slot;
   // unused in one queue instance
   /* verilator lint_off UNUSEDSIGNAL */
   wire phc_sch_wq_head_link;
   wire phc_sch_rq_search_hit;
-  wire phc_sch_rq_search_pick;
   wire [PHC_WSLOT_W-1:0] phc_sch_rq_search_slot;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [PHC_NUM_BANK-1:0] phc_sch_rq_ge1;
@@ -555,9 +553,10 @@ module phc_sch (
       (phc_sch_phy_row_addr_q == phc_sch_ins_row) :
       (phc_sch_ins_open && !phc_sch_upd_close[phc_sch_ins_bank]);
 
-  // links to the youngest matching write, unless the write queue issues it in this cycle
+  // Links to the youngest matching write. When that write issues in the same cycle, the queues clear
+  // the link with the issue they register, so the link waits for no column pick.
   wire phc_sch_wr_issue = phc_sch_wq_col_valid;
-  wire phc_sch_ins_link = phc_sch_wq_search_hit && !(phc_sch_wq_col_enable && phc_sch_wq_search_pick);
+  wire phc_sch_ins_link = phc_sch_wq_search_hit;
 
   // a bank is precharged only with no hit queued to it, and a promoted entry skips the younger hits
   wire [PHC_NUM_BANK-1:0] phc_sch_promo_pre_ok = phc_btt_pre_ok & ~phc_sch_pre_mask;
@@ -630,7 +629,6 @@ module phc_sch (
       .phc_sch_q_over_q(phc_sch_rq_over_q),
       .phc_sch_q_older_hit_q(phc_sch_rq_older_hit_q),
       .phc_sch_q_search_hit(phc_sch_rq_search_hit),
-      .phc_sch_q_search_pick(phc_sch_rq_search_pick),
       .phc_sch_q_search_slot(phc_sch_rq_search_slot),
       .phc_sch_q_hit_ge1(phc_sch_rq_ge1),
       .phc_sch_q_hit_ge2(phc_sch_rq_ge2),
@@ -706,7 +704,6 @@ module phc_sch (
       .phc_sch_q_over_q(phc_sch_wq_over_q),
       .phc_sch_q_older_hit_q(phc_sch_wq_older_hit_q),
       .phc_sch_q_search_hit(phc_sch_wq_search_hit),
-      .phc_sch_q_search_pick(phc_sch_wq_search_pick),
       .phc_sch_q_search_slot(phc_sch_wq_search_slot),
       .phc_sch_q_hit_ge1(phc_sch_wq_ge1),
       .phc_sch_q_hit_ge2(phc_sch_wq_ge2),

@@ -66,7 +66,6 @@ module phc_sch_queue #(
     phc_sch_q_over_q,
     phc_sch_q_older_hit_q,
     phc_sch_q_search_hit,
-    phc_sch_q_search_pick,
     phc_sch_q_search_slot,
     phc_sch_q_hit_ge1,
     phc_sch_q_hit_ge2,
@@ -157,10 +156,9 @@ module phc_sch_queue #(
   output wire phc_sch_q_second_old;
   output wire phc_sch_q_head_pick;
   output reg phc_sch_q_over_q;
-  output reg [PHC_NUM_BANK-1:0] phc_sch_q_older_hit_q;
+  output wire [PHC_NUM_BANK-1:0] phc_sch_q_older_hit_q;
 
   output wire phc_sch_q_search_hit;
-  output wire phc_sch_q_search_pick;
   output reg [PHC_WSLOT_W-1:0] phc_sch_q_search_slot;
 
   output reg [PHC_NUM_BANK-1:0] phc_sch_q_hit_ge1;
@@ -181,13 +179,15 @@ module phc_sch_queue #(
   reg [DEPTH*SLOT_W-1:0] phc_sch_q_slot_q;
   reg [DEPTH-1:0] phc_sch_q_flag_q;
   reg [DEPTH-1:0] phc_sch_q_link_q;
+  reg phc_sch_q_wr_issue_q;
+  reg [PHC_WSLOT_W-1:0] phc_sch_q_wr_slot_q;
   reg [DEPTH*PHC_WSLOT_W-1:0] phc_sch_q_link_slot_q;
   reg [DEPTH*TS_W-1:0] phc_sch_q_ts_q;
 
   // per-entry terms
   wire [DEPTH-1:0] phc_sch_q_flag_upd;
   wire [DEPTH-1:0] phc_sch_q_act_match;
-  wire [DEPTH-1:0] phc_sch_q_link_upd;
+  wire [DEPTH-1:0] phc_sch_q_link;
   wire [DEPTH-1:0] phc_sch_q_col_base;
   wire [DEPTH-1:0] phc_sch_q_act_cand;
   wire [DEPTH-1:0] phc_sch_q_pre_cand;
@@ -220,32 +220,33 @@ module phc_sch_queue #(
           (phc_sch_q_upd_act && phc_sch_q_upd_bank == phc_sch_q_ent_bank) ?
           (phc_sch_q_upd_row == phc_sch_q_ent_row) :
           (phc_sch_q_flag_q[j] && !phc_sch_q_upd_close[phc_sch_q_ent_bank]);
-      assign phc_sch_q_link_upd[j] = phc_sch_q_link_q[j] &&
-          !(phc_sch_q_wr_issue &&
-            phc_sch_q_wr_issue_slot == phc_sch_q_link_slot_q[j*PHC_WSLOT_W+:PHC_WSLOT_W]);
+      // a link clears with the write issue of the cycle before, which the flop does not yet hold
+      assign phc_sch_q_link[j] = phc_sch_q_link_q[j] &&
+          !(phc_sch_q_wr_issue_q &&
+            phc_sch_q_wr_slot_q == phc_sch_q_link_slot_q[j*PHC_WSLOT_W+:PHC_WSLOT_W]);
 
       // column candidate before the bank's timing
       assign phc_sch_q_col_base[j] = phc_sch_q_valid_q[j] && phc_sch_q_flag_q[j] &&
-          !phc_sch_q_link_q[j];
+          !phc_sch_q_link[j];
       assign phc_sch_q_ap[j] = !phc_sch_q_other_hit[phc_sch_q_ent_bank];
 
       // row readiness
-      assign phc_sch_q_act_cand[j] = phc_sch_q_valid_q[j] && !phc_sch_q_link_q[j] &&
+      assign phc_sch_q_act_cand[j] = phc_sch_q_valid_q[j] && !phc_sch_q_link[j] &&
           phc_sch_q_act_ok[phc_sch_q_ent_bank];
       if (j == 0) begin : g_head_pre
-        assign phc_sch_q_pre_cand[j] = phc_sch_q_valid_q[j] && !phc_sch_q_link_q[j] &&
+        assign phc_sch_q_pre_cand[j] = phc_sch_q_valid_q[j] && !phc_sch_q_link[j] &&
             !phc_sch_q_flag_q[j] &&
             (phc_sch_q_pre_ok[phc_sch_q_ent_bank] || (phc_sch_q_promo && phc_sch_q_promo_pre_ok));
       end else begin : g_tail_pre
-        assign phc_sch_q_pre_cand[j] = phc_sch_q_valid_q[j] && !phc_sch_q_link_q[j] &&
+        assign phc_sch_q_pre_cand[j] = phc_sch_q_valid_q[j] && !phc_sch_q_link[j] &&
             !phc_sch_q_flag_q[j] && phc_sch_q_pre_ok[phc_sch_q_ent_bank];
       end
 
       // entries that count per bank for progress, the promoted head apart
       if (j == 0) begin : g_head_free
-        assign phc_sch_q_free[j] = phc_sch_q_valid_q[j] && !phc_sch_q_link_q[j] && !phc_sch_q_promo;
+        assign phc_sch_q_free[j] = phc_sch_q_valid_q[j] && !phc_sch_q_link[j] && !phc_sch_q_promo;
       end else begin : g_tail_free
-        assign phc_sch_q_free[j] = phc_sch_q_valid_q[j] && !phc_sch_q_link_q[j];
+        assign phc_sch_q_free[j] = phc_sch_q_valid_q[j] && !phc_sch_q_link[j];
       end
 
       assign phc_sch_q_match[j] = phc_sch_q_valid_q[j] &&
@@ -362,10 +363,10 @@ module phc_sch_queue #(
   generate
     for (j = 0; j < DEPTH; j = j + 1) begin : g_row_hot
       assign phc_sch_q_act_hot[j*PHC_NUM_BANK+:PHC_NUM_BANK] =
-          {PHC_NUM_BANK{phc_sch_q_valid_q[j] & !phc_sch_q_link_q[j]}} &
+          {PHC_NUM_BANK{phc_sch_q_valid_q[j] & !phc_sch_q_link[j]}} &
           phc_sch_q_bank_hot[j*PHC_NUM_BANK+:PHC_NUM_BANK];
       assign phc_sch_q_pre_hot[j*PHC_NUM_BANK+:PHC_NUM_BANK] =
-          {PHC_NUM_BANK{phc_sch_q_valid_q[j] & !phc_sch_q_link_q[j] & !phc_sch_q_flag_q[j]}} &
+          {PHC_NUM_BANK{phc_sch_q_valid_q[j] & !phc_sch_q_link[j] & !phc_sch_q_flag_q[j]}} &
           phc_sch_q_bank_hot[j*PHC_NUM_BANK+:PHC_NUM_BANK];
     end
   endgenerate
@@ -376,7 +377,7 @@ module phc_sch_queue #(
   assign {phc_sch_q_act_any, phc_sch_q_act_seen} = bank_seen(phc_sch_q_act_hot);
   assign {phc_sch_q_pre_any, phc_sch_q_pre_seen} = bank_seen(phc_sch_q_pre_hot);
   // a promoted head may precharge whatever its bank's timing
-  wire phc_sch_q_head_pre = phc_sch_q_valid_q[0] && !phc_sch_q_link_q[0] && !phc_sch_q_flag_q[0] &&
+  wire phc_sch_q_head_pre = phc_sch_q_valid_q[0] && !phc_sch_q_link[0] && !phc_sch_q_flag_q[0] &&
       phc_sch_q_promo && phc_sch_q_promo_pre_ok;
   generate
     for (j = 0; j < DEPTH; j = j + 1) begin : g_row_oh
@@ -521,7 +522,7 @@ module phc_sch_queue #(
   end
 
   // a promoted head waits only for older hits of the other queue, and while it waits it bars its bank
-  wire phc_sch_q_head_blocked = phc_sch_q_link_q[0] || phc_sch_q_force[phc_sch_q_head_bank_q] ||
+  wire phc_sch_q_head_blocked = phc_sch_q_link[0] || phc_sch_q_force[phc_sch_q_head_bank_q] ||
       (!phc_sch_q_flag_upd[0] && (phc_sch_q_claim[phc_sch_q_head_bank_q] ||
        phc_sch_q_other_older_hit[phc_sch_q_head_bank_q]));
   wire [PHC_NUM_BANK-1:0] phc_sch_q_head_bar = (phc_sch_q_promo && phc_sch_q_head_blocked) ?
@@ -539,10 +540,10 @@ module phc_sch_queue #(
   assign phc_sch_q_row_valid = phc_sch_q_act_valid || |(phc_sch_q_pre_ok & phc_sch_q_pre_any) ||
       phc_sch_q_head_pre;
   // an entry whose ACT is on the bus needs no more, and one whose bank the bus closes needs one
-  assign phc_sch_q_needs_row = |(phc_sch_q_valid_q & ~phc_sch_q_flag_upd & ~phc_sch_q_link_q);
+  assign phc_sch_q_needs_row = |(phc_sch_q_valid_q & ~phc_sch_q_flag_upd & ~phc_sch_q_link);
   assign phc_sch_q_head_valid_q = phc_sch_q_valid_q[0];
   assign phc_sch_q_head_bank_q = phc_sch_q_bank_q[0+:PHC_BANK_W];
-  assign phc_sch_q_head_link = phc_sch_q_valid_q[0] && phc_sch_q_link_q[0];
+  assign phc_sch_q_head_link = phc_sch_q_valid_q[0] && phc_sch_q_link[0];
   assign phc_sch_q_head_ts_q = phc_sch_q_ts_q[0+:TS_W];
   assign phc_sch_q_head_old = phc_sch_q_old[0];
   assign phc_sch_q_second_ts_q = phc_sch_q_ts_q[TS_W+:TS_W];
@@ -550,7 +551,6 @@ module phc_sch_queue #(
   assign phc_sch_q_head_pick = phc_sch_q_col_oh[0];
 
   assign phc_sch_q_search_hit = |phc_sch_q_match;
-  assign phc_sch_q_search_pick = |(phc_sch_q_match_oh & phc_sch_q_col_oh);
 
   // removal shift and tail insert, with the enable applied last
   // the pick is empty unless a bank is ready, so the enable alone qualifies it
@@ -619,6 +619,19 @@ module phc_sch_queue #(
   wire [CNT_W-1:0] phc_sch_q_old_count_d = (phc_sch_q_turns_old == phc_sch_q_old_removed) ?
       phc_sch_q_old_count_q : (phc_sch_q_turns_old ? phc_sch_q_old_up : phc_sch_q_old_down);
 
+  // The older hits against the head that the other queue has in the next cycle. That queue's head
+  // issue comes late from the batch turn, so it is registered beside both summaries and chooses
+  // between them after the flops, where synthesis cannot fold it into the summary trees.
+  reg [PHC_NUM_BANK-1:0] phc_sch_q_older_first_q;
+  reg [PHC_NUM_BANK-1:0] phc_sch_q_older_second_q;
+  reg phc_sch_q_other_issue_q;
+  assign phc_sch_q_older_hit_q = phc_sch_q_other_issue_q ? phc_sch_q_older_second_q :
+      phc_sch_q_older_first_q;
+
+  always @(posedge clk) begin
+    phc_sch_q_wr_slot_q <= phc_sch_q_wr_issue_slot;
+  end
+
   integer e, f;
 
   always @(posedge clk or negedge rst_n) begin
@@ -629,14 +642,18 @@ module phc_sch_queue #(
       phc_sch_q_count_q <= {CNT_W{1'b0}};
       phc_sch_q_old_count_q <= {CNT_W{1'b0}};
       phc_sch_q_over_q <= 1'b0;
-      phc_sch_q_older_hit_q <= {PHC_NUM_BANK{1'b0}};
+      phc_sch_q_older_first_q <= {PHC_NUM_BANK{1'b0}};
+      phc_sch_q_older_second_q <= {PHC_NUM_BANK{1'b0}};
+      phc_sch_q_other_issue_q <= 1'b0;
+      phc_sch_q_wr_issue_q <= 1'b0;
     end else begin
       phc_sch_q_count_q <= phc_sch_q_count_d;
       phc_sch_q_old_count_q <= phc_sch_q_old_count_d;
       phc_sch_q_over_q <= phc_sch_q_head_issue ? phc_sch_q_over1 : phc_sch_q_over0;
-      // against the head that the other queue has in the next cycle
-      phc_sch_q_older_hit_q <= phc_sch_q_other_head_issue ? phc_sch_q_older_second_hit_d :
-          phc_sch_q_older_hit_d;
+      phc_sch_q_older_first_q <= phc_sch_q_older_hit_d;
+      phc_sch_q_older_second_q <= phc_sch_q_older_second_hit_d;
+      phc_sch_q_other_issue_q <= phc_sch_q_other_head_issue;
+      phc_sch_q_wr_issue_q <= phc_sch_q_wr_issue;
       for (e = 0; e < DEPTH; e = e + 1) begin
         if (phc_sch_q_ins_here[e]) begin
           phc_sch_q_valid_q[e] <= 1'b1;
@@ -645,10 +662,10 @@ module phc_sch_queue #(
         end else if (phc_sch_q_shift[e]) begin
           phc_sch_q_valid_q[e] <= (e + 1 < DEPTH) ? phc_sch_q_valid_ext[e+1] : 1'b0;
           phc_sch_q_flag_q[e]  <= (e + 1 < DEPTH) ? phc_sch_q_flag_upd[(e+1)%DEPTH] : 1'b0;
-          phc_sch_q_link_q[e]  <= (e + 1 < DEPTH) ? phc_sch_q_link_upd[(e+1)%DEPTH] : 1'b0;
+          phc_sch_q_link_q[e]  <= (e + 1 < DEPTH) ? phc_sch_q_link[(e+1)%DEPTH] : 1'b0;
         end else begin
           phc_sch_q_flag_q[e] <= phc_sch_q_flag_upd[e];
-          phc_sch_q_link_q[e] <= phc_sch_q_link_upd[e];
+          phc_sch_q_link_q[e] <= phc_sch_q_link[e];
         end
       end
     end

@@ -61,7 +61,6 @@ module phc_sch_rq (
     phc_sch_q_over_q,
     phc_sch_q_older_hit_q,
     phc_sch_q_search_hit,
-    phc_sch_q_search_pick,
     phc_sch_q_search_slot,
     phc_sch_q_hit_ge1,
     phc_sch_q_hit_ge2,
@@ -147,7 +146,6 @@ module phc_sch_rq (
   output wire phc_sch_q_over_q;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_older_hit_q;
   output wire phc_sch_q_search_hit;
-  output wire phc_sch_q_search_pick;
   output wire [PHC_WSLOT_W-1:0] phc_sch_q_search_slot;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_hit_ge1;
   output wire [PHC_NUM_BANK-1:0] phc_sch_q_hit_ge2;
@@ -227,7 +225,6 @@ module phc_sch_rq (
       .phc_sch_q_over_q(phc_sch_q_over_q),
       .phc_sch_q_older_hit_q(phc_sch_q_older_hit_q),
       .phc_sch_q_search_hit(phc_sch_q_search_hit),
-      .phc_sch_q_search_pick(phc_sch_q_search_pick),
       .phc_sch_q_search_slot(phc_sch_q_search_slot),
       .phc_sch_q_hit_ge1(phc_sch_q_hit_ge1),
       .phc_sch_q_hit_ge2(phc_sch_q_hit_ge2),

@@ -159,7 +159,7 @@ if {[string match phc_sch_?q [current_design]]} {
   set_false_path -to [get_ports -quiet phc_sch_q_col_row*]
   # the read queue's search outputs are unused, since only the write queue is searched for links
   if {[current_design] eq "phc_sch_rq"} {
-    set_false_path -to [get_ports -quiet {phc_sch_q_search_hit phc_sch_q_search_pick phc_sch_q_search_slot*}]
+    set_false_path -to [get_ports -quiet {phc_sch_q_search_hit phc_sch_q_search_slot*}]
   }
 }
 
