@@ -192,7 +192,9 @@ The last run, on the current RTL, gave the cells and flops of each unit below. T
 The worst slack is +249.0 ps, from a write queue entry's bank to the empty flag of its scheduler. The
 ACT row-hit broadcast from the row bus registers into the queue flags has +509.1 ps, and the bus registers
 into the tracker's readiness +2,228.8 ps. Every other unit keeps more than 980 ps. The whole design has
-282,446 cells and 23,538 flops.
+282,446 cells and 23,538 flops. These figures are of the RTL before the scheduler took its empty flag from
+the queue counts and its batch turn from per-bank progress (Unit timing before layout), and ``make synth``
+has not been run on the current RTL.
 
 Unit timing before layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -264,25 +266,27 @@ looks ahead and the power unit registers its decisions.
      - +96.8
      - ``phc_ref_target_q`` to ``phc_ref_req_ba`` through ten fanout buffers
 
-On the current RTL, with a driving cell and a load on every port, the target gives every unit but the two
-queues positive slack: the scheduler +135.9 ps, from ``phc_fe_rq_valid`` to the link of a write queue entry,
-the read return path +714.9 ps, the tracker +171.4 ps, from ``phc_btt_mrs_ok`` to ``phc_btt_refab_ok``, the
-front end +632.0 ps, the register file +585.8 ps, the power unit +648.6 ps and the refresh engine +154.2 ps,
-from ``phc_ref_target_q`` to ``phc_ref_req_ba``. Through the batch turn, from the queues' progress flags to
-the column enable and on into both queues, at least 280 ps remain in the scheduler's run.
+On the current RTL, with a driving cell and a load on every port, the target gives every unit but the read
+queue positive slack: the scheduler +214.7 ps, from ``phc_fe_rq_valid`` through the write queue's search to
+the link slot of a read queue entry, the write queue +86.1 ps, from ``phc_sch_q_ins_link`` to the link of an
+entry, the read return path +714.9 ps, the tracker +171.4 ps, from ``phc_btt_mrs_ok`` to
+``phc_btt_refab_ok``, the front end +632.0 ps, the register file +585.8 ps, the power unit +648.6 ps and the
+refresh engine +154.2 ps, from ``phc_ref_target_q`` to ``phc_ref_req_ba``. The figures of the scheduler and
+its queues are of the pick described in the document Scheduler (Single-cycle loops). In the scheduler's run
+the batch turn keeps +733.8 ps, from the bus command through one queue's per-bank progress and the column
+enable to the other queue's flops, the insert link +339.8 ps to the link flag and +214.7 ps to the link
+slot, and the write issue +837.4 ps to the registered issue of the queues.
 
-The queues are timed with their shares of the scheduler's slack (Constraints), which are 34 ps on each of
-the four pieces of the insert and link chain and 44 ps on each of the six pieces of the batch turn, less
-the rounding. The queues' own synthesis maps their paths differently from the copies inside the scheduler's
-synthesis, from which the budgets are measured. Over the 77 pairs of pins that both runs time from input to
-output, the queue's own netlist is 41 ps slower at the median and up to 172 ps slower. Both queues therefore
-miss before placement. The read queue has −91.7 ps from ``phc_sch_q_col_enable`` to
-``phc_sch_q_head_issue``, 262 ps in its own netlist, where an AND3, an AND3 and an AOI21 reach two output
-buffers, against 96 ps through a NAND2 and an inverter in the scheduler's. It also has −32.3 ps from
-``phc_sch_q_other_queue_hit`` to ``phc_sch_q_progress`` and −1.3 ps from ``phc_sch_q_ins_link`` to the link
-of an entry. The write queue has −21.7 ps from ``phc_sch_q_other_queue_hit`` to ``phc_sch_q_progress`` and
-−13.2 ps from ``phc_sch_q_upd_row`` to ``phc_sch_q_queue_hit``. With the hand table the two runs had +48.7 and
-+28.3 ps, because every connection between the queues gave both sides its whole slack.
+The queues are timed with their shares of the scheduler's slack (Constraints). The queues' own synthesis
+maps their paths differently from the copies inside the scheduler's synthesis, from which the budgets are
+measured, and the copies themselves vary from run to run, so a queue passes only where its share covers
+the difference. The batch turn crosses a queue only from the bus command to its per-bank hits and progress,
+and from the column enable to its own flops. No queue output depends on the column enable, because the
+enable fans out to the removal of every entry, and in a queue's own netlist an output behind that buffer
+tree takes over 400 ps. The read queue misses by 62.7 ps on
+its column pick, from ``phc_sch_q_col_ok`` to ``phc_sch_q_col_bank``, ``phc_sch_q_busy_issue_d``,
+``phc_sch_q_col_slot`` and ``phc_sch_q_col_col`` (down to −6.0 ps). That pick is 1,258 ps in its own netlist
+against 1,040 ps in the scheduler's, whose copy of the pick sets the budget.
 
 Before the registered boundaries every negative slack is on a path from port to port. The scheduler has 153
 such pairs of buses, from the tracker's readiness, the refresh engine's request, claim and force,

@@ -27,15 +27,17 @@ is not, or, when neither is old, by the sign of the 13-bit stamp difference. Bet
 neither counts as older, which only lets a promoted head precharge without waiting for the other one's
 hit. The count costs 7 flops in the read queue and 6 in the write queue.
 
-The per-bank summary of these older hits (``phc_sch_q_older_hit_q``) is registered for the head that the
-other queue will have in the next cycle. Each queue compares its entries with both the first and the
-second entry of the other queue, and registers the second result when the other queue's head issues
-(``phc_sch_q_head_issue``), in the same way as the head's age flag. Without that choice, a head promoted
-when the one ahead of it issues would see for one cycle the summary of the old head, which misses the hits
-that entered between the two, and its PRE could close a row that one of them still needs. The choice
-comes from the other queue's column pick and ends at the summary register, so the pick reads only
-registered state. Through the sending queue, ``phc_sch_q_head_issue`` is a path from the column inputs
-about as deep as ``phc_sch_q_col_valid`` and shorter than the paths to the column fields.
+The per-bank summary of these older hits (``phc_sch_q_older_hit_q``) is registered for the head that the other
+queue will have in the next cycle. Each queue compares its entries with both the first and the second entry of
+the other queue, registers both results with the other queue's head issue (``phc_sch_q_other_head_issue``),
+and takes the second when that head has issued, in the same way as the head's age flag. The choice follows the
+flops, because the head issue comes late from the batch turn. Without that choice, a head promoted when the
+one ahead of it issues would see for one cycle the summary of the old head, which misses the hits that entered
+between the two, and its PRE could close a row that one of them still needs. The choice comes from the other
+queue's column pick and ends at the summary register, so the pick reads only registered state. Each queue
+gives the scheduler its pick of the head before the column enable (``phc_sch_q_head_pick``), and the scheduler
+applies the enable (``phc_sch_rq_head_issue``, ``phc_sch_wq_head_issue``). The batch turn thus reaches the
+other queue's summary register through one gate and not through the sending queue.
 
 Queued flags and the tracker's bank state both describe the bank after the bus commands up to the cycle
 before. Each flag is updated in the cycle its row command or auto-precharge is on the bus, from the bus
@@ -43,24 +45,37 @@ registers: an ACT sets the flags of its bank by row, and PRE, PREA, RDA, WRA, RE
 them. An ACT is on the bus one cycle after its pick, and its flags are set at the end of that cycle, so a
 column command can be picked in the next cycle, which tRCD of at least two allows.
 
-The summaries that the row command and the batch turn read in the same cycle take each flag as the bus
-command of that cycle updates it (``phc_sch_q_flag_upd``), as the hit counts do: whether the queue needs a
-row command (``phc_sch_q_needs_row``), whether it can progress (``phc_sch_q_progress``) and its per-bank
-hits for the other queue's progress (``phc_sch_q_queue_hit``). An entry whose ACT is on the bus needs no row
-command in that cycle, so the other queue's ACT can follow it in the next cycle when tRRD allows, and a hit
-whose bank the bus closes needs one again. The per-bank hit counts (``phc_sch_q_hit_ge1`` and
-``phc_sch_q_hit_ge2``, the first of which is also ``phc_sch_q_queue_hit``) are counted over the registered
-flags and corrected per bank: the bank of an ACT holds the entries of its row, counted apart, and a closed
-bank none. A correction per entry would lengthen the other queue's progress and the turn behind it. The
-column and row picks read the registered flags, which the masks for the bus command keep safe.
+The summaries that the row command and the batch turn read in the same cycle take each flag as the bus command
+of that cycle updates it (``phc_sch_q_flag_upd``), as the hit counts do: whether the queue needs a row command
+(``phc_sch_q_needs_row``), whether it can progress and its per-bank hits for the other queue's progress
+(``phc_sch_q_queue_hit``). An entry whose ACT is on the bus needs no row command in that cycle, so the other
+queue's ACT can follow it in the next cycle when tRRD allows, and a hit whose bank the bus closes needs one
+again. The per-bank hit counts (``phc_sch_q_hit_ge1`` and ``phc_sch_q_hit_ge2``, the first of which is also
+``phc_sch_q_queue_hit``) are counted over the registered flags and corrected per bank: the bank of an ACT
+holds the entries of its row, counted apart, and a closed bank none. A correction per entry would lengthen the
+other queue's progress and the turn behind it. The column and row picks read the registered flags, which the
+masks for the bus command keep safe.
+
+Progress is formed per bank, because the other queue's hits arrive late. Each queue gives, per bank, whether
+it holds an unlinked entry that is a row hit after the update (``phc_sch_q_progress_hit``) and whether it
+holds one that is not (``phc_sch_q_progress_miss``). Banks that refresh forces closed are left out of both,
+and claimed banks out of the second. A promoted head is counted apart (``phc_sch_q_progress_head``), and
+while it is blocked its bank is left out of both vectors, because the younger entries of that bank wait for
+it. The scheduler masks the miss banks with the other queue's hits and reduces the result
+(``phc_sch_rq_progress``, ``phc_sch_wq_progress``), so the other queue's hits reach the batch turn through
+two gates.
 
 An inserted entry takes its flag from the same state: the tracker's bank state and open row, changed by
 the bus commands of its own cycle (an ACT on the bus sets it by row, a closing command clears it). The pick
 of the insert cycle reaches the new entry through the update of the next cycle, like every queued entry,
 and the masks below keep the pick of that cycle off the bank.
 
-On insert, the unit is compared with every write queue entry and linked to the youngest match, unless that
-write issues in the same cycle. A link clears when its write issues.
+On insert, the unit is compared with every write queue entry and linked to the youngest match
+(``phc_sch_q_search_hit``, ``phc_sch_q_search_slot``). A link clears when its write issues. Each queue
+registers the write issue and clears its links from the registered issue (``phc_sch_q_link``), which every
+pick and summary of the queue reads in place of the link flops. A unit linked to a write that issues in its
+insert cycle is therefore free from the next cycle on, as if it had not been linked, and neither the insert
+nor the clear waits for the write queue's column pick.
 
 Pick
 ----
@@ -235,8 +250,14 @@ the pick to the bus registers, and from the bus registers through the tracker's 
 registers. The masks decode only the bus registers and the table flags, in parallel with the queues'
 search. The per-bank "any hit" and "second hit" summaries and the promoted head's age flag are registered
 a cycle ahead, and flag updates come from the bus registers. The batch switch is formed from the queues'
-registered outputs and their progress flags in parallel with the search, and enters each queue as its
-column enable, which gates only the final choice and the removal of the picked entry.
+registered outputs and their per-bank progress in parallel with the search, and enters each queue as its
+column enable. The enable reaches every entry through a wide buffer tree, so a queue takes it only for its
+own state, the removal of the picked entry and its counts. The scheduler applies it to the queue's outputs
+instead: the column pick (``phc_sch_q_col_ready``), the head pick and the busy flags with and without the
+picked entry (``phc_sch_q_busy_issue_d``, ``phc_sch_q_busy_d``). The write issue reaches the links of both
+queues through a register, as described under Queues. The empty flag (``phc_sch_empty``) is registered
+from whether each queue holds no entry or one, the insert and the column pick, not from the next count, so
+no adder follows the pick. An insert into an empty queue cannot meet a column pick from it.
 
 The "second hit" summary that decides auto-precharge is registered at the end of the ACT's bus cycle from
 the flags as that ACT updates them, so it counts every queued hit of the row at the first column command,
@@ -268,15 +289,15 @@ linked write. The properties below double as the helper invariants.
        count. A column pick names a queued slot with the bank, row and column it was inserted with.
      - k-induction, depth 2
    * - link
-     - An entry inserted as linked issues no column until a write issue with its link slot in a later
-       cycle.
+     - An entry inserted as linked issues no column until a write with its link slot issues, in the insert
+       cycle or later.
      - k-induction, depth 2
    * - cover
      - A column pick from a full queue, from the middle of the queue, and of a linked entry.
      - cover, 12 cycles
 
-The proof covers the queue alone. That the scheduler links a read to the youngest matching write and
-does not link it to a write picked in the same cycle is checked only by the bound checker and the tests.
+The proof covers the queue alone. That the scheduler links a read to the youngest matching write is
+checked only by the bound checker and the tests.
 DEPTH 8 did not finish the induction within ten minutes and is not run. The bound checker
 ``phc_sch_queue_chk`` checks the same properties on both product queues in every test.
 
