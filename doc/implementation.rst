@@ -333,10 +333,11 @@ both versions are below. They pass, and the figures are those of the registered 
      - +893.3
      - 34
 
-The queues failed only from the column readiness to ``phc_sch_q_col_row``, which only the scheduler's bound
-checker reads, so the scheduler's synthesis removes the logic behind it. The constraints now declare that
-output, and the read queue's unused search outputs, false paths, and the worst queue path is the read
-queue's column readiness to ``phc_sch_q_col_slot`` at +107.4 ps. The paths from port to port inside the
+The queues failed only from the column readiness to the row of the picked unit, an output that only the
+scheduler's bound checker read, so the scheduler's synthesis removed the logic behind it. With that output
+and the read queue's unused search outputs declared false paths, the worst queue path was the read queue's
+column readiness to ``phc_sch_q_col_slot`` at +107.4 ps. The queues no longer have the row output, and the
+checker keeps the row of every queued unit itself. The paths from port to port inside the
 queues are the pick. The refresh engine drove ``phc_ref_req_ba`` from the target register that its own
 compares also load, so fanout buffering leaves the port at the end of the chain (+96.8 ps). A register of
 its own for the request bank gained 5.2 ps, but the inductions of three refresh proofs no longer closed with

@@ -30,7 +30,6 @@ module phc_sch_chk (
     phc_sch_col_win,
     phc_sch_col_win_type,
     phc_sch_col_win_bank,
-    phc_sch_col_row,
     phc_sch_sel_ref,
     phc_sch_sel_urgent,
     phc_phy_row_valid,
@@ -136,7 +135,6 @@ module phc_sch_chk (
   input logic phc_sch_col_win;
   input logic [PHC_COL_TYPE_W-1:0] phc_sch_col_win_type;
   input logic [PHC_BANK_W-1:0] phc_sch_col_win_bank;
-  input logic [PHC_ROW_W-1:0] phc_sch_col_row;
   input logic phc_sch_sel_ref;
   input logic phc_sch_sel_urgent;
   input logic phc_phy_row_valid;
@@ -244,11 +242,21 @@ module phc_sch_chk (
   wire phc_chk_same_col_group = phc_chk_col_bank[PHC_BANK_W-1-:PHC_BG_W] == phc_phy_col_bg;
   wire phc_chk_same_row_group = phc_chk_row_bank[PHC_BANK_W-1-:PHC_BG_W] == phc_phy_row_bg;
 
+  // row of every queued unit by slot, from its insert
+  logic [PHC_ROW_W-1:0] phc_chk_rd_row_q[PHC_RQ_DEPTH];
+  logic [PHC_ROW_W-1:0] phc_chk_wr_row_q[PHC_WQ_DEPTH];
+  always_ff @(posedge clk) begin
+    if (phc_fe_rq_valid) phc_chk_rd_row_q[phc_fe_rq_slot] <= phc_fe_rq_row;
+    if (phc_fe_wq_valid) phc_chk_wr_row_q[phc_fe_wq_slot] <= phc_fe_wq_row;
+  end
+  wire [PHC_ROW_W-1:0] phc_chk_col_row = phc_sch_wq_col_valid ?
+      phc_chk_wr_row_q[phc_sch_wq_col_slot] : phc_chk_rd_row_q[phc_sch_rq_col_slot];
+
   // column legality, bank state after the bus command included
   a_col_open_row :
   assert property (@(posedge clk) disable iff (!rst_n)
     phc_sch_col_win |-> phc_btt_bank_open[phc_chk_col_bank] &&
-      phc_btt_bank_row[phc_chk_col_bank*PHC_ROW_W+:PHC_ROW_W] == phc_sch_col_row &&
+      phc_btt_bank_row[phc_chk_col_bank*PHC_ROW_W+:PHC_ROW_W] == phc_chk_col_row &&
       !((phc_chk_bus_act || phc_chk_bus_pre) && phc_chk_bus_row_bank == phc_chk_col_bank) &&
       !phc_chk_bus_prea && !(phc_chk_bus_ap && phc_chk_bus_col_bank == phc_chk_col_bank));
   a_rd_ok :

@@ -7,7 +7,6 @@ module phc_sch_queue_chk #(
     input logic                    rst_n,
     input logic                    phc_sch_q_ins_valid,
     input logic [             3:0] phc_sch_q_ins_bank,
-    input logic [            14:0] phc_sch_q_ins_row,
     input logic [             3:0] phc_sch_q_ins_col,
     input logic [      SLOT_W-1:0] phc_sch_q_ins_slot,
     input logic                    phc_sch_q_ins_link,
@@ -16,7 +15,6 @@ module phc_sch_queue_chk #(
     input logic [             4:0] phc_sch_q_wr_issue_slot,
     input logic                    phc_sch_q_col_valid,
     input logic [             3:0] phc_sch_q_col_bank,
-    input logic [            14:0] phc_sch_q_col_row,
     input logic [             3:0] phc_sch_q_col_col,
     input logic [      SLOT_W-1:0] phc_sch_q_col_slot,
     input logic [       CNT_W-1:0] phc_sch_q_count_q,
@@ -30,7 +28,6 @@ module phc_sch_queue_chk #(
   logic [SLOTS-1:0] phc_chk_in_q;
   logic [31:0] phc_chk_seq_q[SLOTS];
   logic [3:0] phc_chk_bank_q[SLOTS];
-  logic [14:0] phc_chk_row_q[SLOTS];
   logic [3:0] phc_chk_col_q[SLOTS];
   logic [4:0] phc_chk_link_slot_q[SLOTS];
   logic [SLOTS-1:0] phc_chk_wait_q;
@@ -79,7 +76,6 @@ module phc_sch_queue_chk #(
         phc_chk_in_q[phc_sch_q_ins_slot] <= 1'b1;
         phc_chk_seq_q[phc_sch_q_ins_slot] <= phc_chk_next_seq_q;
         phc_chk_bank_q[phc_sch_q_ins_slot] <= phc_sch_q_ins_bank;
-        phc_chk_row_q[phc_sch_q_ins_slot] <= phc_sch_q_ins_row;
         phc_chk_col_q[phc_sch_q_ins_slot] <= phc_sch_q_ins_col;
         phc_chk_link_slot_q[phc_sch_q_ins_slot] <= phc_sch_q_ins_link_slot;
         // a link to the write that issues in the insert cycle is cleared by that issue
@@ -106,7 +102,6 @@ module phc_sch_queue_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       phc_sch_q_col_valid |-> phc_chk_in_q[phc_sch_q_col_slot] &&
       (phc_sch_q_col_bank == phc_chk_bank_q[phc_sch_q_col_slot]) &&
-      (phc_sch_q_col_row == phc_chk_row_q[phc_sch_q_col_slot]) &&
       (phc_sch_q_col_col == phc_chk_col_q[phc_sch_q_col_slot]));
 
   // a linked entry issues only after its write has issued
@@ -125,7 +120,6 @@ bind phc_sch_queue phc_sch_queue_chk #(
     .rst_n(rst_n),
     .phc_sch_q_ins_valid(phc_sch_q_ins_valid),
     .phc_sch_q_ins_bank(phc_sch_q_ins_bank),
-    .phc_sch_q_ins_row(phc_sch_q_ins_row),
     .phc_sch_q_ins_col(phc_sch_q_ins_col),
     .phc_sch_q_ins_slot(phc_sch_q_ins_slot),
     .phc_sch_q_ins_link(phc_sch_q_ins_link),
@@ -134,7 +128,6 @@ bind phc_sch_queue phc_sch_queue_chk #(
     .phc_sch_q_wr_issue_slot(phc_sch_q_wr_issue_slot),
     .phc_sch_q_col_valid(phc_sch_q_col_valid),
     .phc_sch_q_col_bank(phc_sch_q_col_bank),
-    .phc_sch_q_col_row(phc_sch_q_col_row),
     .phc_sch_q_col_col(phc_sch_q_col_col),
     .phc_sch_q_col_slot(phc_sch_q_col_slot),
     .phc_sch_q_count_q(phc_sch_q_count_q),

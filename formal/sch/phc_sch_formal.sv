@@ -48,7 +48,6 @@ module phc_sch_formal #(
   logic phc_frm_col_ready;
   logic phc_frm_col_valid;
   logic [3:0] phc_frm_col_bank;
-  logic [14:0] phc_frm_col_row;
   logic [3:0] phc_frm_col_col;
   logic [SLOT_W-1:0] phc_frm_col_slot;
   logic [CNT_W-1:0] phc_frm_count;
@@ -98,7 +97,6 @@ module phc_sch_formal #(
       .phc_sch_q_force          (phc_frm_force),
       .phc_sch_q_col_ready      (phc_frm_col_ready),
       .phc_sch_q_col_bank       (phc_frm_col_bank),
-      .phc_sch_q_col_row        (phc_frm_col_row),
       .phc_sch_q_col_col        (phc_frm_col_col),
       .phc_sch_q_col_slot       (phc_frm_col_slot),
       .phc_sch_q_col_ap         (),
@@ -225,7 +223,6 @@ module phc_sch_formal #(
   wire phc_frm_issue_ok = !phc_frm_col_valid ||
       (phc_frm_in_q[phc_frm_col_slot] && !phc_frm_wait_q[phc_frm_col_slot] &&
        (phc_frm_col_bank == phc_frm_bank_q[phc_frm_col_slot]) &&
-       (phc_frm_col_row == phc_frm_row_q[phc_frm_col_slot]) &&
        (phc_frm_col_col == phc_frm_col_q[phc_frm_col_slot]));
 
   always_comb begin

@@ -214,8 +214,6 @@ module phc_sch (
   wire [PHC_BANK_W-1:0] phc_sch_wq_col_bank;
   wire [PHC_COL_W-1:0] phc_sch_rq_col_col;
   wire [PHC_COL_W-1:0] phc_sch_wq_col_col;
-  wire [PHC_ROW_W-1:0] phc_sch_rq_col_row;
-  wire [PHC_ROW_W-1:0] phc_sch_wq_col_row;
   wire [PHC_RSLOT_W-1:0] phc_sch_rq_col_slot;
   wire [PHC_WSLOT_W-1:0] phc_sch_wq_col_slot;
   wire phc_sch_rq_row_valid;
@@ -464,11 +462,6 @@ module phc_sch (
   wire phc_sch_col_win_ap = phc_sch_col_is_wr ? phc_sch_wq_col_ap : phc_sch_rq_col_ap;
   wire [PHC_BANK_W-1:0] phc_sch_col_win_bank =
       phc_sch_col_is_wr ? phc_sch_wq_col_bank : phc_sch_rq_col_bank;
-  // row of the winning entry, observed by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PHC_ROW_W-1:0] phc_sch_col_row =
-      phc_sch_col_is_wr ? phc_sch_wq_col_row : phc_sch_rq_col_row;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [PHC_COL_W-1:0] phc_sch_col_win_col =
       phc_sch_col_is_wr ? phc_sch_wq_col_col : phc_sch_rq_col_col;
   wire [PHC_COL_TYPE_W-1:0] phc_sch_col_win_type = phc_sch_col_is_wr ?
@@ -613,7 +606,6 @@ module phc_sch (
       .phc_sch_q_force(phc_ref_force),
       .phc_sch_q_col_ready(phc_sch_rq_col_ready),
       .phc_sch_q_col_bank(phc_sch_rq_col_bank),
-      .phc_sch_q_col_row(phc_sch_rq_col_row),
       .phc_sch_q_col_col(phc_sch_rq_col_col),
       .phc_sch_q_col_slot(phc_sch_rq_col_slot),
       .phc_sch_q_col_ap(phc_sch_rq_col_ap),
@@ -689,7 +681,6 @@ module phc_sch (
       .phc_sch_q_force(phc_ref_force),
       .phc_sch_q_col_ready(phc_sch_wq_col_ready),
       .phc_sch_q_col_bank(phc_sch_wq_col_bank),
-      .phc_sch_q_col_row(phc_sch_wq_col_row),
       .phc_sch_q_col_col(phc_sch_wq_col_col),
       .phc_sch_q_col_slot(phc_sch_wq_col_slot),
       .phc_sch_q_col_ap(phc_sch_wq_col_ap),

@@ -44,7 +44,6 @@ module phc_sch_queue #(
     phc_sch_q_force,
     phc_sch_q_col_ready,
     phc_sch_q_col_bank,
-    phc_sch_q_col_row,
     phc_sch_q_col_col,
     phc_sch_q_col_slot,
     phc_sch_q_col_ap,
@@ -135,7 +134,6 @@ module phc_sch_queue #(
 
   output wire phc_sch_q_col_ready;
   output reg [PHC_BANK_W-1:0] phc_sch_q_col_bank;
-  output reg [PHC_ROW_W-1:0] phc_sch_q_col_row;
   output reg [PHC_COL_W-1:0] phc_sch_q_col_col;
   output reg [SLOT_W-1:0] phc_sch_q_col_slot;
   output reg phc_sch_q_col_ap;
@@ -415,7 +413,6 @@ module phc_sch_queue #(
   integer i;
   always @(*) begin
     phc_sch_q_col_bank = {PHC_BANK_W{1'b0}};
-    phc_sch_q_col_row = {PHC_ROW_W{1'b0}};
     phc_sch_q_col_col = {PHC_COL_W{1'b0}};
     phc_sch_q_col_slot = {SLOT_W{1'b0}};
     phc_sch_q_col_ap = 1'b0;
@@ -432,8 +429,6 @@ module phc_sch_queue #(
     for (i = 0; i < DEPTH; i = i + 1) begin
       phc_sch_q_col_bank = phc_sch_q_col_bank |
           ({PHC_BANK_W{phc_sch_q_col_oh[i]}} & phc_sch_q_bank_q[i*PHC_BANK_W+:PHC_BANK_W]);
-      phc_sch_q_col_row = phc_sch_q_col_row |
-          ({PHC_ROW_W{phc_sch_q_col_oh[i]}} & phc_sch_q_row_q[i*PHC_ROW_W+:PHC_ROW_W]);
       phc_sch_q_col_col = phc_sch_q_col_col |
           ({PHC_COL_W{phc_sch_q_col_oh[i]}} & phc_sch_q_col_q[i*PHC_COL_W+:PHC_COL_W]);
       phc_sch_q_col_slot = phc_sch_q_col_slot |

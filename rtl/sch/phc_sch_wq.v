@@ -39,7 +39,6 @@ module phc_sch_wq (
     phc_sch_q_force,
     phc_sch_q_col_ready,
     phc_sch_q_col_bank,
-    phc_sch_q_col_row,
     phc_sch_q_col_col,
     phc_sch_q_col_slot,
     phc_sch_q_col_ap,
@@ -125,7 +124,6 @@ module phc_sch_wq (
 
   output wire phc_sch_q_col_ready;
   output wire [PHC_BANK_W-1:0] phc_sch_q_col_bank;
-  output wire [PHC_ROW_W-1:0] phc_sch_q_col_row;
   output wire [PHC_COL_W-1:0] phc_sch_q_col_col;
   output wire [PHC_WSLOT_W-1:0] phc_sch_q_col_slot;
   output wire phc_sch_q_col_ap;
@@ -205,7 +203,6 @@ module phc_sch_wq (
       .phc_sch_q_force(phc_sch_q_force),
       .phc_sch_q_col_ready(phc_sch_q_col_ready),
       .phc_sch_q_col_bank(phc_sch_q_col_bank),
-      .phc_sch_q_col_row(phc_sch_q_col_row),
       .phc_sch_q_col_col(phc_sch_q_col_col),
       .phc_sch_q_col_slot(phc_sch_q_col_slot),
       .phc_sch_q_col_ap(phc_sch_q_col_ap),

@@ -154,9 +154,6 @@ if {[string match phc_sch_?q [current_design]]} {
     }
   }
   set_false_path -hold -from $queue_inputs -to [all_outputs]
-  # The column row goes only to the scheduler's bound checker, which tests that every column command meets
-  # a bank open to its row, so no flop of the scheduler receives it. It is kept as a port for that check.
-  set_false_path -to [get_ports -quiet phc_sch_q_col_row*]
   # the read queue's search outputs are unused, since only the write queue is searched for links
   if {[current_design] eq "phc_sch_rq"} {
     set_false_path -to [get_ports -quiet {phc_sch_q_search_hit phc_sch_q_search_slot*}]
