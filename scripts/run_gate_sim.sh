@@ -8,6 +8,7 @@ netlist=$(find "$synth/results" -name 1_synth.v -o -name 1_2_yosys.v 2>/dev/null
 [ -n "$netlist" ] || { echo "no synthesized netlist under $synth, run make synth first"; exit 1; }
 mkdir -p "$out"
 cd "$out"
+build_start=$(date +%s)
 
 # the standard-cell libraries exactly as the flow lists them, the macro's own model instead of its liberty
 libs=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/asap7/config.mk" WORK_HOME="$out" \
@@ -27,15 +28,18 @@ yosys -q -l yosys.log -p "$reads read_verilog -lib $root/syn/asap7/sim/fakeregfi
   write_verilog -noattr phc_top_gate.v" || { tail -20 yosys.log; exit 1; }
 
 # the bound checkers name RTL modules, so the gate build leaves them out
+# -fno-dedup: the gate pass's duplicate-logic search is two thirds of the conversion and merges nothing here
 cd "$root"
-verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl/include +define+PHC_GATE \
+verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -fno-dedup -Irtl/include \
+  +define+PHC_GATE \
   "$out/phc_top_gate.v" syn/asap7/sim/fakeregfile_64x64.v -f dv/tb/dev.f -f dv/tb/tb.f -f dv/tb/regs_dpi.f \
   --top-module phc_tb_top -Mdir "$out/obj" -o phc_tb > "$out/build.log" 2>&1 || { tail -30 "$out/build.log"; exit 1; }
-# The netlist's half a gigabyte of C++ is compiled without optimisation, which takes a fraction of the
+# The netlist's 280 MB of C++ is compiled without optimisation, which takes a fraction of the
 # optimised build time and leaves a short test fast enough.
 make -C "$out/obj" -f Vphc_tb_top.mk -f "$root/scripts/tb_build.mk" -j "$jobs" OPT_FAST=-O0 OPT_SLOW=-O0 \
   OPT_GLOBAL=-O0 >> "$out/build.log" 2>&1 \
   || { tail -30 "$out/build.log"; exit 1; }
+echo "gate-level build took $(($(date +%s) - build_start)) s"
 
 log=$out/${test}_${seed}.log
 start=$(date +%s)
