@@ -237,6 +237,35 @@ times, which include the solver, add up to 848 s. The constraint solver behind `
 most of a random test's time, 82% of ``rand_mixed`` seed 11 and 81% of ``decerr_mixed`` seed 41 after the
 initialization hold, with about 11 satisfiability checks for each call.
 
+Command trace
+-------------
+
+With ``+PHY_TRACE=<file>`` the testbench writes a line to the named file for every PHY command and every AXI
+handshake, so that two builds can be compared cycle by cycle on one test and seed. Each line begins with the
+cycle, counted from the first clock edge as in the testbench's error messages. The first edge is left out,
+because the design flops show their random start values there. The lines of one cycle come in a fixed
+order: the row and column commands of pseudo-channel 0, those of pseudo-channel 1, and then the AW, W, AR, R
+and B handshakes. Without the plusarg no file is opened and no test changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Line
+     - Fields after the cycle
+   * - ``pc<n> row``
+     - command, bank group, bank and row address
+   * - ``pc<n> col``
+     - command, bank group, bank and column
+   * - ``aw``, ``ar``
+     - ID, address and length
+   * - ``w``
+     - WLAST
+   * - ``r``
+     - ID, response, RLAST and the XOR of the beat's sixteen 32-bit words
+   * - ``b``
+     - ID and response
+
 Features and rules
 ------------------
 

@@ -185,6 +185,22 @@ module phc_tb_top;
       .row_addr(row_addr)
   );
 
+  // command and response trace from +PHY_TRACE=<file>
+  phc_phy_trace u_trace (
+      .clk(clk),
+      .row_valid(row_valid),
+      .row_type(row_type),
+      .row_bg(row_bg),
+      .row_ba(row_ba),
+      .row_addr(row_addr),
+      .col_valid(col_valid),
+      .col_type(col_type),
+      .col_bg(col_bg),
+      .col_ba(col_ba),
+      .col_addr(col_addr),
+      .axi(axi)
+  );
+
   phc_scoreboard sb;
   phc_axi_master master;
   phc_apb_driver apb_driver;
