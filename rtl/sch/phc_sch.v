@@ -766,9 +766,10 @@ module phc_sch (
   assign phc_sch_rq_head_issue = phc_sch_rq_col_enable && phc_sch_rq_head_pick;
   assign phc_sch_wq_head_issue = phc_sch_wq_col_enable && phc_sch_wq_head_pick;
 
-  // younger entries of a promoted head's bank take no column, so a column there is the head's issue
-  wire phc_sch_promo_issue = (phc_sch_promo_rd && phc_sch_rq_head_issue) ||
-      (phc_sch_promo_wr && phc_sch_wq_head_issue);
+  // younger entries of a promoted head's bank take no column, so a column there is the head's
+  wire phc_sch_promo_issue =
+      (phc_sch_promo_rd && phc_sch_rq_col_valid && phc_sch_rq_col_bank == phc_sch_rq_head_bank_q) ||
+      (phc_sch_promo_wr && phc_sch_wq_col_valid && phc_sch_wq_col_bank == phc_sch_wq_head_bank_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
