@@ -505,10 +505,15 @@ recorded here in the same form.
        With the write queue's routed model the scheduler misses setup by up to 489.3 ps before its own
        placement.
      - high
-     - None yet. Forming each queue's progress per bank with the late inputs at the last level and the link
-       of an inserted entry inside the write queue would shorten both chains without changing a cycle.
-     - static timing analysis of the scheduler's synthesis with the routed write queue model (Known issues)
-     - open
+     - Each queue gives its progress per bank and the scheduler applies the other queue's hits at the last
+       level. No queue output depends on the column enable, which the scheduler applies to the picks. The
+       write queue links an insert to its youngest match, and both queues clear links from the registered
+       write issue of the cycle before. No cycle changes (Scheduler, Single-cycle loops).
+     - ``make synth-units`` (Synthesis and layout, Unit timing before layout); the old and new queue proved
+       equivalent at DEPTH 4 and 8 and the old and new scheduler with both queues at DEPTH 4, with miters
+       outside the tree; the PHY command traces of the test lists compared
+     - scheduler +245.7 ps and write queue +65.5 ps before layout, read queue −19.5 ps (Known issues); not
+       laid out
    * - D33
      - Under a legal all-bank table with a short interval (tREFIab 36, REFWAIT 1, tRFCab 4, tRCDRD 40, P 2,
        pull-in 8) every tick started a claim that force-closed the rows activated since the previous REFab

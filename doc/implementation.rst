@@ -267,15 +267,12 @@ looks ahead and the power unit registers its decisions.
      - ``phc_ref_target_q`` to ``phc_ref_req_ba`` through ten fanout buffers
 
 On the current RTL, with a driving cell and a load on every port, the target gives every unit but the read
-queue positive slack: the scheduler +214.7 ps, from ``phc_fe_rq_valid`` through the write queue's search to
-the link slot of a read queue entry, the write queue +86.1 ps, from ``phc_sch_q_ins_link`` to the link of an
+queue positive slack: the scheduler +245.7 ps, from ``phc_fe_rq_valid`` through the write queue's search to
+the link slot of a read queue entry, the write queue +65.5 ps, from ``phc_sch_q_ins_link`` to the link of an
 entry, the read return path +714.9 ps, the tracker +171.4 ps, from ``phc_btt_mrs_ok`` to
 ``phc_btt_refab_ok``, the front end +632.0 ps, the register file +585.8 ps, the power unit +648.6 ps and the
 refresh engine +154.2 ps, from ``phc_ref_target_q`` to ``phc_ref_req_ba``. The figures of the scheduler and
-its queues are of the pick described in the document Scheduler (Single-cycle loops). In the scheduler's run
-the batch turn keeps +733.8 ps, from the bus command through one queue's per-bank progress and the column
-enable to the other queue's flops, the insert link +339.8 ps to the link flag and +214.7 ps to the link
-slot, and the write issue +837.4 ps to the registered issue of the queues.
+its queues are of the pick described in the document Scheduler (Single-cycle loops).
 
 The queues are timed with their shares of the scheduler's slack (Constraints). The queues' own synthesis
 maps their paths differently from the copies inside the scheduler's synthesis, from which the budgets are
@@ -283,10 +280,10 @@ measured, and the copies themselves vary from run to run, so a queue passes only
 the difference. The batch turn crosses a queue only from the bus command to its per-bank hits and progress,
 and from the column enable to its own flops. No queue output depends on the column enable, because the
 enable fans out to the removal of every entry, and in a queue's own netlist an output behind that buffer
-tree takes over 400 ps. The read queue misses by 62.7 ps on
-its column pick, from ``phc_sch_q_col_ok`` to ``phc_sch_q_col_bank``, ``phc_sch_q_busy_issue_d``,
-``phc_sch_q_col_slot`` and ``phc_sch_q_col_col`` (down to −6.0 ps). That pick is 1,258 ps in its own netlist
-against 1,040 ps in the scheduler's, whose copy of the pick sets the budget.
+tree takes over 400 ps. The read queue misses by 19.5 ps on its column pick, from ``phc_sch_q_col_ok`` to
+``phc_sch_q_col_bank``, which takes 1,299.5 ps in its own netlist against a budget of 1,280 ps. A run in
+which the scheduler took the promoted head's issue from the head pick in place of the column bank compare
+moved its share of that path and left the read queue 1,200 ps there (−99.5 ps), so the compare stays.
 
 Before the registered boundaries every negative slack is on a path from port to port. The scheduler has 153
 such pairs of buses, from the tracker's readiness, the refresh engine's request, claim and force,

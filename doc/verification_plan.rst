@@ -190,13 +190,19 @@ is gone, so the split stays as drawn. Row 30 was drawn again from the tracker wh
 row 30, a data fault on the tracker's clear input, was removed. The new row is killed by the tracker unit
 testbench in ``make mutants``. When the unit boundaries were registered, the lines of rows 21 and 23 (power
 unit) and 27 and 29 (tracker) were removed, and rows 31 to 34 were drawn from the same units, one control and
-one data fault each, so the split stays 14 to 16. Rows whose line moved keep their text and take the new
-line number.
+one data fault each, so the split stays 14 to 16. When the queues lost the row output of their pick, the
+line of row 6 (a data fault on that output's mux) was removed, and row 35 was drawn from the scheduler. Rows
+whose line moved keep their text and take the new line number.
 
 Row 5 stops the batch register, but a turn still selects the pick of its own cycle, so writes go on issuing
 one per turn, and only the write wait bound in ``min_batch_length`` stops the run. Row 2 counts every queued
 entry as a row hit, which holds back the precharges of row misses until they are promoted, and the
 random-read throughput of ``perf_rand_read`` falls below its target.
+
+Row 35 makes every row hit count as older than the other queue's new head in the cycle after that queue's
+head issues, and so changes the older-hit summary of that one cycle. No check compares the summary with its
+definition, and the fault survived ``rand_mixed`` seed 11 and every run of the age, scheduler and starvation
+lists, so the row is waived.
 
 Fault 1 reads the always-zero bit above the queue's valid vector, so it leaves the logic unchanged. Its row
 is proved equivalent by eqy (``formal/eqy/mutant1.eqy``) at DEPTH 4, where the changed term is the same as
