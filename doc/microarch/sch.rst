@@ -122,7 +122,9 @@ flag, the column enable and the other queue's hits) come late in the cycle, so t
 done ahead of them. From registered state, a tree over the entries gives every entry the banks that hold an
 older row hit with no open link. A bank takes part in the pick when it holds such an entry and its timing
 allows a column command, and when any bank outside the last bank group takes part, only those banks do. The
-bank of a promoted head takes part only when the head itself is such an entry. An entry is picked when it is
+bank of a promoted head takes part only when the head itself is such an entry, and while it is one with
+tCCD_S above tCCD_L (a flag that the scheduler registers from the active table), only the banks of the
+head's bank group take part. An entry is picked when it is
 such an entry, its bank takes part, and no bank that takes part holds an older one. The late inputs thus reach
 each entry through a 16-bit mask. Four masks are formed, with and without the bank group preference and the
 promotion, before the promotion flag and the presence of a preferred bank choose between them. The result is
