@@ -749,6 +749,12 @@ Scheduler and read return path
        issues
      - ``promoted_read_older_write_hit``, ``promoted_write_older_read_hit``
      -
+   * - Each queue's per-bank summary of row hits that entered before the other queue's head equals the
+       one formed from the checker's own record of inserts, column commands, rows and bank state. It is
+       checked in every cycle except the one after the head entered its queue. A unit counts until its
+       column command is on the bus, and against a head that has waited 4,096 cycles no unit counts.
+     - ``a_rd_older_hit_summary`` and ``a_wr_older_hit_summary`` of the scheduler checker in every test
+     -
    * - Wait of a promoted unit behind older units of the other queue to its bank that are row misses
      - ``promoted_write_behind_read_misses``, ``promoted_read_behind_write_misses``
      -

@@ -685,6 +685,96 @@ module phc_sch_chk (
     phc_chk_age_armed_q && phc_sch_wq_count_q != '0 |->
       phc_sch_wq_over_q == (phc_chk_wr_age >= longint'(phc_chk_cap_q)));
 
+  // queued units by slot, up to the column pick and up to the column command on the bus
+  logic [PHC_RQ_DEPTH-1:0] phc_chk_rd_queued_q;
+  logic [PHC_WQ_DEPTH-1:0] phc_chk_wr_queued_q;
+  logic [PHC_RQ_DEPTH-1:0] phc_chk_rd_pending_q;
+  logic [PHC_WQ_DEPTH-1:0] phc_chk_wr_pending_q;
+  logic [PHC_BANK_W-1:0] phc_chk_rd_bank_q[PHC_RQ_DEPTH];
+  logic [PHC_BANK_W-1:0] phc_chk_wr_bank_q[PHC_WQ_DEPTH];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_chk_rd_queued_q  <= '0;
+      phc_chk_wr_queued_q  <= '0;
+      phc_chk_rd_pending_q <= '0;
+      phc_chk_wr_pending_q <= '0;
+    end else begin
+      phc_chk_rd_pending_q <= phc_chk_rd_queued_q;
+      phc_chk_wr_pending_q <= phc_chk_wr_queued_q;
+      if (phc_sch_rq_col_valid) phc_chk_rd_queued_q[phc_sch_rq_col_slot] <= 1'b0;
+      if (phc_sch_wq_col_valid) phc_chk_wr_queued_q[phc_sch_wq_col_slot] <= 1'b0;
+      if (phc_fe_rq_valid) begin
+        phc_chk_rd_queued_q[phc_fe_rq_slot] <= 1'b1;
+        phc_chk_rd_bank_q[phc_fe_rq_slot] <= {phc_fe_rq_bg, phc_fe_rq_ba};
+      end
+      if (phc_fe_wq_valid) begin
+        phc_chk_wr_queued_q[phc_fe_wq_slot] <= 1'b1;
+        phc_chk_wr_bank_q[phc_fe_wq_slot] <= {phc_fe_wq_bg, phc_fe_wq_ba};
+      end
+    end
+  end
+
+  // Row hits of one queue that entered before the other queue's head, per bank. A unit counts until
+  // its column command is on the bus, and its hit is taken from the tracker's bank state of this cycle.
+  // Ages count from 0 in the first queued cycle, as for the age cap. A head that has waited 4,096
+  // cycles has no older unit, because every unit that entered before it has waited as long.
+  logic [PHC_NUM_BANK-1:0] phc_chk_rd_older_hits;
+  logic [PHC_NUM_BANK-1:0] phc_chk_wr_older_hits;
+  longint phc_chk_rd_first;
+  longint phc_chk_wr_first;
+  longint phc_chk_rd_first_age;
+  longint phc_chk_wr_first_age;
+  always_comb begin
+    phc_chk_rd_first = longint'(1) << 62;
+    phc_chk_wr_first = longint'(1) << 62;
+    for (int s = 0; s < PHC_RQ_DEPTH; s++)
+    if (phc_chk_rd_queued_q[s] && phc_chk_rd_ins_q[s] < phc_chk_rd_first)
+      phc_chk_rd_first = phc_chk_rd_ins_q[s];
+    for (int s = 0; s < PHC_WQ_DEPTH; s++)
+    if (phc_chk_wr_queued_q[s] && phc_chk_wr_ins_q[s] < phc_chk_wr_first)
+      phc_chk_wr_first = phc_chk_wr_ins_q[s];
+    phc_chk_rd_first_age = phc_chk_cycle_q - 1 - phc_chk_rd_first;
+    phc_chk_wr_first_age = phc_chk_cycle_q - 1 - phc_chk_wr_first;
+
+    phc_chk_rd_older_hits = '0;
+    phc_chk_wr_older_hits = '0;
+    for (int s = 0; s < PHC_RQ_DEPTH; s++) begin
+      logic [PHC_BANK_W-1:0] bank;
+      bank = phc_chk_rd_bank_q[s];
+      if (phc_chk_rd_pending_q[s] && phc_chk_rd_ins_q[s] < phc_chk_wr_first &&
+          phc_btt_bank_open[bank] &&
+          phc_btt_bank_row[bank*PHC_ROW_W+:PHC_ROW_W] == phc_chk_rd_row_q[s])
+        phc_chk_rd_older_hits[bank] = 1'b1;
+    end
+    for (int s = 0; s < PHC_WQ_DEPTH; s++) begin
+      logic [PHC_BANK_W-1:0] bank;
+      bank = phc_chk_wr_bank_q[s];
+      if (phc_chk_wr_pending_q[s] && phc_chk_wr_ins_q[s] < phc_chk_rd_first &&
+          phc_btt_bank_open[bank] &&
+          phc_btt_bank_row[bank*PHC_ROW_W+:PHC_ROW_W] == phc_chk_wr_row_q[s])
+        phc_chk_wr_older_hits[bank] = 1'b1;
+    end
+    if (phc_chk_wr_first_age >= 4096) phc_chk_rd_older_hits = '0;
+    if (phc_chk_rd_first_age >= 4096) phc_chk_wr_older_hits = '0;
+  end
+
+  // A head in its first cycle in the queue is younger than every legal age cap, so its summary is
+  // never read and is left unchecked.
+  a_rd_older_hit_summary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_wr_queued_q != '0 && phc_chk_wr_first_age > 0 |->
+      phc_sch_rq_older_hit_q == phc_chk_rd_older_hits)
+  else
+    $error("read hits older than the write head by bank %h, expected %h",
+           phc_sch_rq_older_hit_q, phc_chk_rd_older_hits);
+  a_wr_older_hit_summary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phc_chk_rd_queued_q != '0 && phc_chk_rd_first_age > 0 |->
+      phc_sch_wq_older_hit_q == phc_chk_wr_older_hits)
+  else
+    $error("write hits older than the read head by bank %h, expected %h",
+           phc_sch_wq_older_hit_q, phc_chk_wr_older_hits);
+
   // With tCCD_S above tCCD_L, once a promoted head that waits for no queued write has its row open, no
   // younger unit of its queue takes a column command to another bank group. The row counts as open while
   // the tracker shows it and the command on the bus does not close it.
