@@ -200,9 +200,8 @@ entry as a row hit, which holds back the precharges of row misses until they are
 random-read throughput of ``perf_rand_read`` falls below its target.
 
 Row 35 makes every row hit count as older than the other queue's new head in the cycle after that queue's
-head issues, and so changes the older-hit summary of that one cycle. No check compares the summary with its
-definition, and the fault survived ``rand_mixed`` seed 11 and every run of the age, scheduler and starvation
-lists, so the row is waived.
+head issues, and so changes the older-hit summary of that one cycle. Only ``a_rd_older_hit_summary`` and
+``a_wr_older_hit_summary``, which compare each summary with its definition, catch it.
 
 Fault 1 reads the always-zero bit above the queue's valid vector, so it leaves the logic unchanged. Its row
 is proved equivalent by eqy (``formal/eqy/mutant1.eqy``) at DEPTH 4, where the changed term is the same as

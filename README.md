@@ -90,7 +90,7 @@ Peak is one 512-bit R beat per cycle.
 | scheduler queue proofs at DEPTH 4: age order, nothing lost or duplicated, a linked entry after its write | proved | all pass, k-induction at depth 2 | `make formal` |
 | line and branch coverage of `rtl/`, over Verilator's coverage points (1,308 line and 431 branch points) | 90% each | 99.2% line, 98.4% branch | `make coverage` |
 | cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 291 of 302 hit, 11 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
-| planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 28 killed, 1 proved equivalent by eqy, 1 waived (row 35, which no test catches, Known issues) | `make mutants` |
+| planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | +249.0 ps, from a write queue entry's bank to its scheduler's empty flag; the ACT row-hit broadcast +509.1 ps | `make synth` |
 | worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | every unit but the read queue positive on the current RTL with a driving cell and load on every port: scheduler +245.7 ps, write queue +65.5, read return path +714.9, tracker +171.4, front end +632.0, register file +585.8, power unit +648.6, refresh engine +154.2. The read queue, timed with its share of the scheduler's slack, misses by 19.5 ps on its column pick (Known issues). The target also fails on every path from an input port to an output port without a flop, and 29 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
 | cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 282,446 and 23,538 | `make synth` |
@@ -138,7 +138,6 @@ while layout is incomplete.
 
 - Layout (`make pnr`) is incomplete (Synthesis and layout, Layout runs). The refresh engine, the tracker, the register file and the power unit pass every criterion on the current RTL, the last two in a third run on the final repair margins. The front end and the read return path missed in both of their runs and were not run a third time, because their detailed routing (10 and 15 GB) could not run beside the queues': the front end +206.3 ps setup and -33.1 ps hold at 136 outputs, then -29.0 ps setup on one input path padded for hold and +3.1 ps hold; the read return path stopped by the memory limit on a 210 by 152 um die, then +265.7 ps setup and -21.1 ps hold at 7 outputs on a 170 by 124 um die. The read queue missed twice: on M2 to M5 its global routing did not converge at 35% utilization, and on M2 to M7 it routed globally with no overflow and met setup (+0.3 ps) and hold at that estimate, but its detailed routing grew past 20.4 GB 70% into the first pass, beyond the machine's 23.5 GB, and was stopped. The write queue's first run (M2 to M5, earlier budgets) missed setup by 49.9 ps and hold by 41.2 ps, nearly all on paths from an input through the pick to an output; its second run (M2 to M7, with the hold of input-to-output paths left to the scheduler's run) met setup (+1.2 ps) and hold after global routing and was stopped by the memory limit in its last pass of detailed routing with 6 violations left, and had not finished again when these figures were taken. Both queue runs used the hand-written queue budgets of b4f36fe, which count the slack of every connection between the queues on both sides; against the generated budgets of the current constraints both queues miss before placement. A trial of the read queue at 45% utilization (a 130.4 um die, a configuration that is not in the tree) routed globally without overflow at 62.9% usage, with +9.8 ps hold and -151.3 ps setup from `phc_sch_q_col_enable` to `phc_sch_q_head_issue` against the generated budgets, and its detailed routing grew to 15.3 GB halfway through its first pass, where it was stopped to leave memory for other work; at 50% utilization global routing kept 98 overflows. Without a routed read queue the scheduler has not been laid out, and none of the three has been laid out on the current RTL. Its floorplan and power grid, tried through global routing on the queues' abstracts after clock tree synthesis, routed without overflow but missed setup by 1,346.5 ps on the batch turn and hold by 122.7 ps.
 - The read queue misses its budget before placement by 19.5 ps (`make synth-units`), from `phc_sch_q_col_ok` to `phc_sch_q_col_bank`, which takes 1,299.5 ps in its own netlist against the 1,280 ps that its share of the scheduler's slack leaves. The budgets are measured on the scheduler's own copy of the queue, which is faster than the queue synthesized alone and moves by up to 100 ps from one RTL change to the next. The pick was restructured so that the batch turn and the insert link no longer cross the queues several times in a cycle, and the scheduler (+245.7 ps) and the write queue (+65.5 ps) pass, but whether the scheduler closes at 3.0 ns once laid out is not known until it is laid out (Synthesis and layout, Unit timing before layout).
-- Planted fault 35 (every row hit counted as older than the other queue's new head in the cycle after that queue's head issues) is caught by no test and is waived, because no check compares the older-hit summaries with their definition (Verification plan, Planted faults).
 - `.ci/run` on the current tree was measured on eight cores beside two layouts and a testbench build (24.9 minutes), not on an idle machine, and not pinned to two cores. The two-core figure (60.7 minutes) is of an earlier tree with 218 test runs, and the current tree adds 59 runs.
 - Hold repair adds many delay cells, because every output of a unit must hold its value 275 ps past the clock edge at the fast corner (150 ps of virtual clock latency, 50 ps of uncertainty and 75 ps of the split's allowance). The register file's second run took 3,322 delay cells after clock tree synthesis, a quarter of its area (Synthesis and layout, Layout runs).
 - The design had 23,300 flops (`make flops`, RTL before the registered unit boundaries, which add about 60 per tracker and a few in the scheduler and power unit) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
