@@ -104,7 +104,7 @@ at 30 minutes on eight cores and must stay within 80 on two.
 
 | tree | cores | lint | elab | formal | mutant-base | test | coverage | mutants | total |
 |---|---|---|---|---|---|---|---|---|---|
-| current, 277 test runs | 8, beside two layouts of three threads each and a testbench build | 103 | 55 | 139 | 383 | 912 | 9 | 573 | 1,494 (24.9 minutes) |
+| current, 277 test runs | 8, beside two layouts of three threads each, a synthesis and a testbench build | 100 | 47 | 145 | 462 | 1,092 | 13 | 643 | 1,748 (29.1 minutes) |
 | earlier, 218 test runs | 2, pinned with `taskset`, beside a synthesis and a layout on the other six | 117 | 86 | 552 | 1,112 | 2,395 | 12 | 1,236 | 3,643 (60.7 minutes) |
 
 ### Layout
@@ -138,7 +138,7 @@ while layout is incomplete.
 
 - Layout (`make pnr`) is incomplete (Synthesis and layout, Layout runs). The refresh engine, the tracker, the register file and the power unit pass every criterion on the current RTL, the last two in a third run on the final repair margins. The front end and the read return path missed in both of their runs and were not run a third time, because their detailed routing (10 and 15 GB) could not run beside the queues': the front end +206.3 ps setup and -33.1 ps hold at 136 outputs, then -29.0 ps setup on one input path padded for hold and +3.1 ps hold; the read return path stopped by the memory limit on a 210 by 152 um die, then +265.7 ps setup and -21.1 ps hold at 7 outputs on a 170 by 124 um die. The read queue missed twice: on M2 to M5 its global routing did not converge at 35% utilization, and on M2 to M7 it routed globally with no overflow and met setup (+0.3 ps) and hold at that estimate, but its detailed routing grew past 20.4 GB 70% into the first pass, beyond the machine's 23.5 GB, and was stopped. The write queue's first run (M2 to M5, earlier budgets) missed setup by 49.9 ps and hold by 41.2 ps, nearly all on paths from an input through the pick to an output; its second run (M2 to M7, with the hold of input-to-output paths left to the scheduler's run) met setup (+1.2 ps) and hold after global routing and was stopped by the memory limit in its last pass of detailed routing with 6 violations left, and had not finished again when these figures were taken. Both queue runs used the hand-written queue budgets of b4f36fe, which count the slack of every connection between the queues on both sides; against the generated budgets of the current constraints both queues miss before placement. A trial of the read queue at 45% utilization (a 130.4 um die, a configuration that is not in the tree) routed globally without overflow at 62.9% usage, with +9.8 ps hold and -151.3 ps setup from `phc_sch_q_col_enable` to `phc_sch_q_head_issue` against the generated budgets, and its detailed routing grew to 15.3 GB halfway through its first pass, where it was stopped to leave memory for other work; at 50% utilization global routing kept 98 overflows. Without a routed read queue the scheduler has not been laid out, and none of the three has been laid out on the current RTL. Its floorplan and power grid, tried through global routing on the queues' abstracts after clock tree synthesis, routed without overflow but missed setup by 1,346.5 ps on the batch turn and hold by 122.7 ps.
 - The read queue misses its budget before placement by 19.5 ps (`make synth-units`), from `phc_sch_q_col_ok` to `phc_sch_q_col_bank`, which takes 1,299.5 ps in its own netlist against the 1,280 ps that its share of the scheduler's slack leaves. The budgets are measured on the scheduler's own copy of the queue, which is faster than the queue synthesized alone and moves by up to 100 ps from one RTL change to the next. The pick was restructured so that the batch turn and the insert link no longer cross the queues several times in a cycle, and the scheduler (+245.7 ps) and the write queue (+65.5 ps) pass, but whether the scheduler closes at 3.0 ns once laid out is not known until it is laid out (Synthesis and layout, Unit timing before layout).
-- `.ci/run` on the current tree was measured on eight cores beside two layouts and a testbench build (24.9 minutes), not on an idle machine, and not pinned to two cores. The two-core figure (60.7 minutes) is of an earlier tree with 218 test runs, and the current tree adds 59 runs.
+- `.ci/run` on the current tree was measured on eight cores beside two layouts, a synthesis and a testbench build (29.1 minutes), not on an idle machine, and not pinned to two cores. The two-core figure (60.7 minutes) is of an earlier tree with 218 test runs, and the current tree adds 59 runs.
 - Hold repair adds many delay cells, because every output of a unit must hold its value 275 ps past the clock edge at the fast corner (150 ps of virtual clock latency, 50 ps of uncertainty and 75 ps of the split's allowance). The register file's second run took 3,322 delay cells after clock tree synthesis, a quarter of its area (Synthesis and layout, Layout runs).
 - The design had 23,300 flops (`make flops`, RTL before the registered unit boundaries, which add about 60 per tracker and a few in the scheduler and power unit) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
 - The wait bound past the age cap (Interface specification, Wait bound) is asserted in every test but not proved (Verification plan, Known weaknesses).
