@@ -511,7 +511,8 @@ recorded here in the same form.
        write issue of the cycle before. No cycle changes (Scheduler, Single-cycle loops).
      - ``make synth-units`` (Synthesis and layout, Unit timing before layout); the old and new queue proved
        equivalent at DEPTH 4 and 8 and the old and new scheduler with both queues at DEPTH 4, with miters
-       outside the tree; the PHY command traces of the test lists compared
+       outside the tree; the PHY command and AXI traces (``+PHY_TRACE``) of the 273 runs of the test lists
+       before the change, identical in every run
      - scheduler +245.7 ps and write queue +65.5 ps before layout, read queue −19.5 ps (Known issues); not
        laid out
    * - D33

@@ -168,19 +168,19 @@ The last run, on the current RTL, gave the cells and flops of each unit below. T
      - Cells
      - Flops
    * - scheduler (both)
-     - 205,964
-     - 10,966
+     - 206,613
+     - 11,060
    * - read return path
-     - 29,680
+     - 29,336
      - 5,284
    * - tracker (both)
-     - 22,385
+     - 22,358
      - 3,986
    * - register file
      - 8,565
      - 1,394
    * - front end
-     - 8,319
+     - 8,305
      - 1,075
    * - frequency and power unit
      - 4,486
@@ -189,12 +189,10 @@ The last run, on the current RTL, gave the cells and flops of each unit below. T
      - 3,022
      - 270
 
-The worst slack is +249.0 ps, from a write queue entry's bank to the empty flag of its scheduler. The
-ACT row-hit broadcast from the row bus registers into the queue flags has +509.1 ps, and the bus registers
-into the tracker's readiness +2,228.8 ps. Every other unit keeps more than 980 ps. The whole design has
-282,446 cells and 23,538 flops. These figures are of the RTL before the scheduler took its empty flag from
-the queue counts and its batch turn from per-bank progress (Unit timing before layout), and ``make synth``
-has not been run on the current RTL.
+The worst slack is +528.6 ps, from the row command type on a scheduler's bus register to the link of a
+write queue entry. The ACT row-hit broadcast from the row bus registers into the queue flags has
++855.4 ps, and the bus registers into the tracker's readiness +2,193.6 ps. Every other unit keeps more than
+1,060 ps. The whole design has 282,710 cells and 23,632 flops.
 
 Unit timing before layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~

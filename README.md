@@ -91,12 +91,12 @@ Peak is one 512-bit R beat per cycle.
 | line and branch coverage of `rtl/`, over Verilator's coverage points (1,308 line and 431 branch points) | 90% each | 99.2% line, 98.4% branch | `make coverage` |
 | cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 291 of 302 hit, 11 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
-| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | +249.0 ps, from a write queue entry's bank to its scheduler's empty flag; the ACT row-hit broadcast +509.1 ps | `make synth` |
+| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | +528.6 ps, from a scheduler's row bus register to a write queue entry's link; the ACT row-hit broadcast +855.4 ps | `make synth` |
 | worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | every unit but the read queue positive on the current RTL with a driving cell and load on every port: scheduler +245.7 ps, write queue +65.5, read return path +714.9, tracker +171.4, front end +632.0, register file +585.8, power unit +648.6, refresh engine +154.2. The read queue, timed with its share of the scheduler's slack, misses by 19.5 ps on its column pick (Known issues). The target also fails on every path from an input port to an output port without a flop, and 29 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
-| cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 282,446 and 23,538 | `make synth` |
+| cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 282,710 and 23,632 | `make synth` |
 | flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,300, on the RTL before the unit boundaries were registered (not run since) | `make flops` |
-| synthesized netlist, one top-level test | passes | passes on the netlist of 94057c4, the RTL before the refresh bursts (`smoke` seed 1, 11 checks, 67,108 cycles) | `make gate-sim` |
-| synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (143 s), on the netlist of the current RTL | `make gate-x` |
+| synthesized netlist, one top-level test | passes | passes on the netlist of the current RTL (`smoke` seed 1, 11 checks, 67,108 cycles; built in 923 s, run in 47 s) | `make gate-sim` |
+| synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (96 s), on the netlist of the current RTL | `make gate-x` |
 
 Wall time in seconds of each `make ci` stage, from `.ci/run` in a fresh clone with an empty HOME (Verification
 plan, Regression run). The first five stages run side by side, so the total is less than their sum. CI aims
