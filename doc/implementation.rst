@@ -348,7 +348,9 @@ technology mapping (``proc``, ``opt``, ``memory -nomap``). ``scripts/flop_groups
 of every flop cell and the bits of every array that the ASAP7 build keeps in flops. The count agrees with
 ``make synth`` to within a few tens of flops per unit (24,112 against 24,120 in all, on the RTL before the
 changes below). Every figure counts both pseudo-channels. The table is from the RTL before the registered
-switch drain and the interval lengths of the refresh engine, and the current RTL has 23,316.
+switch drain and the interval lengths of the refresh engine. The current RTL has 23,572: 11,033 in the two
+schedulers, 5,287 in the read return path, 3,928 in the two trackers, 1,394 in the register file, 1,093 in
+the front end, 558 in the power unit, 272 in the two refresh engines and 7 in the synchronizers.
 
 .. list-table::
    :header-rows: 1

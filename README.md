@@ -94,7 +94,7 @@ Peak is one 512-bit R beat per cycle.
 | worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | +528.6 ps, from a scheduler's row bus register to a write queue entry's link; the ACT row-hit broadcast +855.4 ps | `make synth` |
 | worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | every unit but the read queue positive on the current RTL with a driving cell and load on every port: scheduler +245.7 ps, write queue +65.5, read return path +714.9, tracker +171.4, front end +632.0, register file +585.8, power unit +648.6, refresh engine +154.2. The read queue, timed with its share of the scheduler's slack, misses by 19.5 ps on its column pick (Known issues). The target also fails on every path from an input port to an output port without a flop, and 29 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
 | cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 282,710 and 23,632 | `make synth` |
-| flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,300, on the RTL before the unit boundaries were registered (not run since) | `make flops` |
+| flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,572 on the current RTL, of which 11,033 in the two schedulers | `make flops` |
 | synthesized netlist, one top-level test | passes | passes on the netlist of the current RTL (`smoke` seed 1, 11 checks, 67,108 cycles; built in 923 s, run in 47 s) | `make gate-sim` |
 | synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (96 s), on the netlist of the current RTL | `make gate-x` |
 
@@ -140,7 +140,7 @@ while layout is incomplete.
 - The read queue misses its budget before placement by 19.5 ps (`make synth-units`), from `phc_sch_q_col_ok` to `phc_sch_q_col_bank`, which takes 1,299.5 ps in its own netlist against the 1,280 ps that its share of the scheduler's slack leaves. The budgets are measured on the scheduler's own copy of the queue, which is faster than the queue synthesized alone and moves by up to 100 ps from one RTL change to the next. The pick was restructured so that the batch turn and the insert link no longer cross the queues several times in a cycle, and the scheduler (+245.7 ps) and the write queue (+65.5 ps) pass, but whether the scheduler closes at 3.0 ns once laid out is not known until it is laid out (Synthesis and layout, Unit timing before layout).
 - `.ci/run` on the current tree was measured on eight cores beside two layouts, a synthesis and a testbench build (29.1 minutes), not on an idle machine, and not pinned to two cores. The two-core figure (60.7 minutes) is of an earlier tree with 218 test runs, and the current tree adds 59 runs.
 - Hold repair adds many delay cells, because every output of a unit must hold its value 275 ps past the clock edge at the fast corner (150 ps of virtual clock latency, 50 ps of uncertainty and 75 ps of the split's allowance). The register file's second run took 3,322 delay cells after clock tree synthesis, a quarter of its area (Synthesis and layout, Layout runs).
-- The design had 23,300 flops (`make flops`, RTL before the registered unit boundaries, which add about 60 per tracker and a few in the scheduler and power unit) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
+- The design has 23,572 flops (`make flops`) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
 - The wait bound past the age cap (Interface specification, Wait bound) is asserted in every test but not proved (Verification plan, Known weaknesses).
 - The device reset hold is checked only against its earliest release, because the interface specification gives no latest one. The design releases 3 cycles after the earliest, so a change that shortened its hold by up to 3 cycles would pass (Verification plan, Initialization hold).
 - The device model checks a PREA against the banks that are open, not against a bank whose internal precharge after RDA or WRA is still pending. Only the claim checker applies tRAS, tRTP and write recovery to such a bank, and only for forced closes (Verification plan, Known weaknesses).
