@@ -706,6 +706,18 @@ limit in a late pass, with 6 violations left, when the read queue's routing grew
 started again from its global routing and had not finished when this was written. Without a routed read
 queue there is no abstract for the scheduler's run.
 
+On the current RTL, with the restructured pick and its generated budgets, the write queue's first run at
+35% had 35,557 cells and 1,620 flops in 4,042.8 µm² (36.6%). It met setup (+0.3 ps) and hold after global
+routing, routed with no violation after eight passes of detailed routing at a peak of 13.5 GB, and missed
+setup by 34.7 ps on the ACT pick from ``phc_sch_q_act_ok`` to ``phc_sch_q_row_addr``, which takes 1,234.7 ps
+inside the queue against its 1,200 ps and ends in the route that gathers the row of the picked entry from
+all 32 entries. Hold met at +8.6 ps. Its second run, at 40%, met setup (+0.5 ps) and hold after global
+routing. The read queue's first run, at 45%, missed setup by 118.8 ps at 111 outputs after clock tree
+synthesis and its unit repair, on the per-bank progress, the busy flags and the column pick, and global
+routing kept 4,742 overflows after 60 extra iterations, so it was stopped. Its second run, at 40% with its
+pins two tracks apart, missed setup by 61.4 ps after clock tree synthesis, and its global routing kept 1,700
+to 3,812 overflows over 20 extra iterations, in the half of the die where the pins are.
+
 The scheduler's floorplan was tried through global routing on abstracts that were written from the queues'
 second runs after clock tree synthesis, without their GDS, which only the final step reads. The power grid
 tied both queues at every crossing of an M8 stripe with a queue's M7 supply stripe, and every supply shape

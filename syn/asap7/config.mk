@@ -103,10 +103,18 @@ export PDN_TCL = $(PHC_ROOT)/syn/asap7/queue_pdn.tcl
 export CORE_UTILIZATION = 35
 endif
 
-# At 35% the read queue's die (147.6 um) made detailed routing outgrow the machine's memory. At 45% global
-# routing has no overflow, and at 50% it kept 98.
+# At 35% the read queue's die (147.6 um) made detailed routing outgrow the machine's memory. At 45% the
+# current pick's global routing kept about 5,000 overflows, where the pins were bunched on every track, so
+# the read queue is laid out at 40% with its pins two tracks apart.
 ifeq ($(PHC_UNIT),phc_sch_rq)
-export CORE_UTILIZATION = 45
+export CORE_UTILIZATION = 40
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+endif
+
+# At 35% the write queue's ACT pick missed setup by 35 ps after routing, most of it in the route that
+# gathers the row of the picked entry, so the die is made smaller.
+ifeq ($(PHC_UNIT),phc_sch_wq)
+export CORE_UTILIZATION = 40
 endif
 
 # The queues are hard macros from their own runs (PHC_QUEUE_DIR). Their abstracts block M1 to M7 over

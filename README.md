@@ -110,7 +110,7 @@ at 30 minutes on eight cores and must stay within 80 on two.
 ### Layout
 
 Every unit is laid out on its own at 3.0 ns with the port budgets between units (Synthesis and layout,
-Layout and Layout runs). The refresh engine's row is of the current RTL, with the refresh bursts of c2b0a55. The tracker's, front end's, read return path's, register file's and power unit's rows are of RTL that the current tree still holds, unchanged since 94057c4 (the front end's, read return path's, register file's and power unit's since c8b1a38). The rows of the queues and the scheduler are of earlier RTL, before the restructured pick and the promoted head's bank-group bar, and those units have not been laid out on the current RTL. Each row
+Layout and Layout runs). The refresh engine's row is of the current RTL, with the refresh bursts of c2b0a55. The tracker's, front end's, read return path's, register file's and power unit's rows are of RTL that the current tree still holds, unchanged since 94057c4 (the front end's, read return path's, register file's and power unit's since c8b1a38). The write queue's row is of the current RTL (ce6d6f8, whose RTL the current tree holds). The read queue's row and the scheduler's are of earlier RTL, before the restructured pick and the promoted head's bank-group bar, because neither has a completed run on the current RTL. Each row
 is a unit's last completed run and names the commit whose flow configuration and constraints it ran with. A
 unit that missed twice is listed with the figures of both runs in the known issues.
 
@@ -122,21 +122,28 @@ unit that missed twice is listed with the figures of both runs in the known issu
 | register file | `phc_regs` | 6719ff7 | 16,403 | 1,394 | 1,786.7 | 47.0% | +97.3 | +6.4 | 0 | `make pnr PHC_UNIT=phc_regs` |
 | bank and timing tracker (one) | `phc_btt` | 7a10733 | 14,974 | 1,993 | 1,903.2 | 47.1% | +8.6 | +4.9 | 0 | `make pnr PHC_UNIT=phc_btt` |
 | read return path | `phc_rrp` | 5bc07c6 | 41,255 | 5,281 | 8,992.5 | 44.0% | +265.7 | -21.1 (miss) | 0 | `make pnr PHC_UNIT=phc_rrp` |
-| scheduler write queue | `phc_sch_wq` | da1e680 with the earlier queue budgets, on M2 to M5 | 35,382 | 1,597 | 4,007.9 | 37.4% | -49.9 (miss) | -41.2 (miss) | 0 | `make pnr PHC_UNIT=phc_sch_wq` |
+| scheduler write queue | `phc_sch_wq` | ce6d6f8 | 35,557 | 1,620 | 4,042.8 | 36.6% | -34.7 (miss) | +8.6 | 0 | `make pnr PHC_UNIT=phc_sch_wq` |
 | scheduler read queue | `phc_sch_rq` | b4f36fe | 65,745 after global routing; detailed routing stopped at 20.4 GB, 70% into its first pass | | | | +0.3 after global routing | met after global routing | | `make pnr PHC_UNIT=phc_sch_rq` |
 | scheduler (one), queues as macros | `phc_sch` | 7104d9f | not run, because no routed read queue exists; tried through global routing on the queues' abstracts after clock tree synthesis: 12,244 cells, no overflow | | | | -1,346.5 after global routing | -122.7 after global routing | | `make pnr PHC_UNIT=phc_sch` |
 
-The write queue's second run (b4f36fe) met setup (+1.2 ps) and hold after global routing and was stopped
-by the machine's memory limit in its last pass of detailed routing with 6 violations left. It was started
-again from its global routing and had not finished when these figures were taken. The queue runs of
-b4f36fe used the hand-written queue budgets that the current constraints replace with generated ones.
+On the current RTL the write queue's first run (ce6d6f8, 35% utilization) routed with no violation after
+eight passes of detailed routing (peak 13.5 GB) and missed setup by 34.7 ps on the ACT pick, from
+`phc_sch_q_act_ok` to `phc_sch_q_row_addr`, where the route that gathers the row of the picked entry from all
+32 entries is long. Its second run, at 40% utilization, met setup (+0.5 ps) and hold after global routing
+and was in detailed routing when these figures were taken. The read queue's first run on the current RTL (45%)
+missed setup by 118.8 ps at 111 outputs after clock tree synthesis, on the per-bank progress, column pick
+and busy outputs, and its global routing kept 4,742 overflows after 60 extra iterations, so it was
+stopped. Its second run (40% utilization, pins two tracks apart) missed setup by 61.4 ps after clock tree
+synthesis, and its global routing kept 1,700 to 3,812 overflows over 20 extra iterations, again in one
+corner of the die, and had not converged when these figures were taken. The
+second runs' configurations are in `syn/asap7/config.mk`.
 
 ## Known issues
 
 Each line is a missed target, a weakness or an item not yet built, with its reason. No release is declared
 while layout is incomplete.
 
-- Layout (`make pnr`) is incomplete (Synthesis and layout, Layout runs). The refresh engine, the tracker, the register file and the power unit pass every criterion on the current RTL, the last two in a third run on the final repair margins. The front end and the read return path missed in both of their runs and were not run a third time, because their detailed routing (10 and 15 GB) could not run beside the queues': the front end +206.3 ps setup and -33.1 ps hold at 136 outputs, then -29.0 ps setup on one input path padded for hold and +3.1 ps hold; the read return path stopped by the memory limit on a 210 by 152 um die, then +265.7 ps setup and -21.1 ps hold at 7 outputs on a 170 by 124 um die. The read queue missed twice: on M2 to M5 its global routing did not converge at 35% utilization, and on M2 to M7 it routed globally with no overflow and met setup (+0.3 ps) and hold at that estimate, but its detailed routing grew past 20.4 GB 70% into the first pass, beyond the machine's 23.5 GB, and was stopped. The write queue's first run (M2 to M5, earlier budgets) missed setup by 49.9 ps and hold by 41.2 ps, nearly all on paths from an input through the pick to an output; its second run (M2 to M7, with the hold of input-to-output paths left to the scheduler's run) met setup (+1.2 ps) and hold after global routing and was stopped by the memory limit in its last pass of detailed routing with 6 violations left, and had not finished again when these figures were taken. Both queue runs used the hand-written queue budgets of b4f36fe, which count the slack of every connection between the queues on both sides; against the generated budgets of the current constraints both queues miss before placement. A trial of the read queue at 45% utilization (a 130.4 um die, a configuration that is not in the tree) routed globally without overflow at 62.9% usage, with +9.8 ps hold and -151.3 ps setup from `phc_sch_q_col_enable` to `phc_sch_q_head_issue` against the generated budgets, and its detailed routing grew to 15.3 GB halfway through its first pass, where it was stopped to leave memory for other work; at 50% utilization global routing kept 98 overflows. Without a routed read queue the scheduler has not been laid out, and none of the three has been laid out on the current RTL. Its floorplan and power grid, tried through global routing on the queues' abstracts after clock tree synthesis, routed without overflow but missed setup by 1,346.5 ps on the batch turn and hold by 122.7 ps.
+- Layout (`make pnr`) is incomplete (Synthesis and layout, Layout runs). The refresh engine, the tracker, the register file and the power unit pass every criterion on the current RTL, the last two in a third run on the final repair margins. The front end and the read return path missed in both of their runs and were not run a third time, because their detailed routing (10 and 15 GB) could not run beside the queues': the front end +206.3 ps setup and -33.1 ps hold at 136 outputs, then -29.0 ps setup on one input path padded for hold and +3.1 ps hold; the read return path stopped by the memory limit on a 210 by 152 um die, then +265.7 ps setup and -21.1 ps hold at 7 outputs on a 170 by 124 um die. The read queue missed twice on earlier RTL (global routing that did not converge on M2 to M5 at 35%, then detailed routing that outgrew the machine's memory at 35% on M2 to M7), and twice on the current RTL: at 45% utilization it missed setup by 118.8 ps after clock tree synthesis and its global routing kept 4,742 overflows after 60 extra iterations, and at 40% with its pins two tracks apart it missed setup by 61.4 ps after clock tree synthesis (its best figure) and its global routing kept 1,700 to 3,812 overflows over 20 extra iterations and had not converged when these figures were taken. The 64-entry queue with its single-cycle pick did not route at either size. The write queue on the current RTL routed with no violation at 35% and missed setup by 34.7 ps on the ACT pick (`phc_sch_q_act_ok` to `phc_sch_q_row_addr`); its second run at 40% met setup and hold after global routing and had not finished detailed routing when these figures were taken. Without a routed read queue the scheduler has not been laid out, on this or any earlier RTL; its floorplan and power grid, tried through global routing on earlier queue abstracts after clock tree synthesis, routed without overflow but missed setup by 1,346.5 ps on the batch turn and hold by 122.7 ps.
 - The read queue misses its budget before placement by 19.5 ps (`make synth-units`), from `phc_sch_q_col_ok` to `phc_sch_q_col_bank`, which takes 1,299.5 ps in its own netlist against the 1,280 ps that its share of the scheduler's slack leaves. The budgets are measured on the scheduler's own copy of the queue, which is faster than the queue synthesized alone and moves by up to 100 ps from one RTL change to the next. The pick was restructured so that the batch turn and the insert link no longer cross the queues several times in a cycle, and the scheduler (+245.7 ps) and the write queue (+65.5 ps) pass, but whether the scheduler closes at 3.0 ns once laid out is not known until it is laid out (Synthesis and layout, Unit timing before layout).
 - `.ci/run` on the current tree was measured on eight cores beside two layouts, a synthesis and a testbench build (29.1 minutes), not on an idle machine, and not pinned to two cores. The two-core figure (60.7 minutes) is of an earlier tree with 218 test runs, and the current tree adds 59 runs.
 - Hold repair adds many delay cells, because every output of a unit must hold its value 275 ps past the clock edge at the fast corner (150 ps of virtual clock latency, 50 ps of uncertainty and 75 ps of the split's allowance). The register file's second run took 3,322 delay cells after clock tree synthesis, a quarter of its area (Synthesis and layout, Layout runs).
