@@ -715,8 +715,9 @@ all 32 entries. Hold met at +8.6 ps. Its second run, at 40%, met setup (+0.5 ps)
 routing. The read queue's first run, at 45%, missed setup by 118.8 ps at 111 outputs after clock tree
 synthesis and its unit repair, on the per-bank progress, the busy flags and the column pick, and global
 routing kept 4,742 overflows after 60 extra iterations, so it was stopped. Its second run, at 40% with its
-pins two tracks apart, missed setup by 61.4 ps after clock tree synthesis, and its global routing kept 1,700
-to 3,812 overflows over 20 extra iterations, in the half of the die where the pins are.
+pins two tracks apart, missed setup by 61.4 ps after clock tree synthesis, and its global routing stopped
+with 1,363 overflows after 30 extra iterations at 73.3% usage (M2 81.5%, M3 85.6%), in the half of the die
+where the pins are. Without a routed read queue the scheduler's run does not start.
 
 The scheduler's floorplan was tried through global routing on abstracts that were written from the queues'
 second runs after clock tree synthesis, without their GDS, which only the final step reads. The power grid
