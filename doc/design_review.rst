@@ -513,8 +513,9 @@ recorded here in the same form.
        equivalent at DEPTH 4 and 8 and the old and new scheduler with both queues at DEPTH 4, with miters
        outside the tree; the PHY command and AXI traces (``+PHY_TRACE``) of the 273 runs of the test lists
        before the change, identical in every run
-     - scheduler +245.7 ps and write queue +65.5 ps before layout, read queue −19.5 ps (Known issues); not
-       laid out
+     - scheduler +245.7 ps and write queue +65.5 ps before layout, read queue −19.5 ps; laid out, the write
+       queue misses setup by 34.7 ps, the read queue does not route and the scheduler has no run (Known
+       issues)
    * - D33
      - Under a legal all-bank table with a short interval (tREFIab 36, REFWAIT 1, tRFCab 4, tRCDRD 40, P 2,
        pull-in 8) every tick started a claim that force-closed the rows activated since the previous REFab
