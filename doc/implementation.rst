@@ -712,7 +712,8 @@ routing, routed with no violation after eight passes of detailed routing at a pe
 setup by 34.7 ps on the ACT pick from ``phc_sch_q_act_ok`` to ``phc_sch_q_row_addr``, which takes 1,234.7 ps
 inside the queue against its 1,200 ps and ends in the route that gathers the row of the picked entry from
 all 32 entries. Hold met at +8.6 ps. Its second run, at 40%, met setup (+0.5 ps) and hold after global
-routing. The read queue's first run, at 45%, missed setup by 118.8 ps at 111 outputs after clock tree
+routing and had 16 violations after nine passes of detailed routing, where it was still running when this
+was written. The read queue's first run, at 45%, missed setup by 118.8 ps at 111 outputs after clock tree
 synthesis and its unit repair, on the per-bank progress, the busy flags and the column pick, and global
 routing kept 4,742 overflows after 60 extra iterations, so it was stopped. Its second run, at 40% with its
 pins two tracks apart, missed setup by 61.4 ps after clock tree synthesis, and its global routing stopped

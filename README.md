@@ -130,7 +130,7 @@ On the current RTL the write queue's first run (ce6d6f8, 35% utilization) routed
 eight passes of detailed routing (peak 13.5 GB) and missed setup by 34.7 ps on the ACT pick, from
 `phc_sch_q_act_ok` to `phc_sch_q_row_addr`, where the route that gathers the row of the picked entry from all
 32 entries is long. Its second run, at 40% utilization, met setup (+0.5 ps) and hold after global routing
-and was in detailed routing when these figures were taken. The read queue's first run on the current RTL (45%)
+and was still in detailed routing, with 16 violations after nine passes, when these figures were taken. The read queue's first run on the current RTL (45%)
 missed setup by 118.8 ps at 111 outputs after clock tree synthesis, on the per-bank progress, column pick
 and busy outputs, and its global routing kept 4,742 overflows after 60 extra iterations, so it was
 stopped. Its second run (40% utilization, pins two tracks apart) missed setup by 61.4 ps after clock tree
@@ -143,7 +143,7 @@ second runs' configurations are in `syn/asap7/config.mk`.
 Each line is a missed target, a weakness or an item not yet built, with its reason. No release is declared
 while layout is incomplete.
 
-- Layout (`make pnr`) is incomplete (Synthesis and layout, Layout runs). The refresh engine, the tracker, the register file and the power unit pass every criterion on the current RTL, the last two in a third run on the final repair margins. The front end and the read return path missed in both of their runs and were not run a third time, because their detailed routing (10 and 15 GB) could not run beside the queues': the front end +206.3 ps setup and -33.1 ps hold at 136 outputs, then -29.0 ps setup on one input path padded for hold and +3.1 ps hold; the read return path stopped by the memory limit on a 210 by 152 um die, then +265.7 ps setup and -21.1 ps hold at 7 outputs on a 170 by 124 um die. The read queue missed twice on earlier RTL (global routing that did not converge on M2 to M5 at 35%, then detailed routing that outgrew the machine's memory at 35% on M2 to M7), and twice on the current RTL: at 45% utilization it missed setup by 118.8 ps after clock tree synthesis and its global routing kept 4,742 overflows after 60 extra iterations, and at 40% with its pins two tracks apart it missed setup by 61.4 ps after clock tree synthesis (its best figure) and its global routing stopped with 1,363 overflows after 30 extra iterations at 73.3% usage. The 64-entry queue with its single-cycle pick did not route at either size. The write queue on the current RTL routed with no violation at 35% and missed setup by 34.7 ps on the ACT pick (`phc_sch_q_act_ok` to `phc_sch_q_row_addr`); its second run at 40% met setup and hold after global routing and had not finished detailed routing when these figures were taken. Without a routed read queue the scheduler has not been laid out, on this or any earlier RTL; its floorplan and power grid, tried through global routing on earlier queue abstracts after clock tree synthesis, routed without overflow but missed setup by 1,346.5 ps on the batch turn and hold by 122.7 ps.
+- Layout (`make pnr`) is incomplete (Synthesis and layout, Layout runs). The refresh engine, the tracker, the register file and the power unit pass every criterion on the current RTL, the last two in a third run on the final repair margins. The front end and the read return path missed in both of their runs and were not run a third time, because their detailed routing (10 and 15 GB) could not run beside the queues': the front end +206.3 ps setup and -33.1 ps hold at 136 outputs, then -29.0 ps setup on one input path padded for hold and +3.1 ps hold; the read return path stopped by the memory limit on a 210 by 152 um die, then +265.7 ps setup and -21.1 ps hold at 7 outputs on a 170 by 124 um die. The read queue missed twice on earlier RTL (global routing that did not converge on M2 to M5 at 35%, then detailed routing that outgrew the machine's memory at 35% on M2 to M7), and twice on the current RTL: at 45% utilization it missed setup by 118.8 ps after clock tree synthesis and its global routing kept 4,742 overflows after 60 extra iterations, and at 40% with its pins two tracks apart it missed setup by 61.4 ps after clock tree synthesis (its best figure) and its global routing stopped with 1,363 overflows after 30 extra iterations at 73.3% usage. The 64-entry queue with its single-cycle pick did not route at either size. The write queue on the current RTL routed with no violation at 35% and missed setup by 34.7 ps on the ACT pick (`phc_sch_q_act_ok` to `phc_sch_q_row_addr`); its second run at 40% met setup and hold after global routing and was still in detailed routing, with 16 violations after nine passes, when these figures were taken. Without a routed read queue the scheduler has not been laid out, on this or any earlier RTL; its floorplan and power grid, tried through global routing on earlier queue abstracts after clock tree synthesis, routed without overflow but missed setup by 1,346.5 ps on the batch turn and hold by 122.7 ps.
 - The read queue misses its budget before placement by 19.5 ps (`make synth-units`), from `phc_sch_q_col_ok` to `phc_sch_q_col_bank`, which takes 1,299.5 ps in its own netlist against the 1,280 ps that its share of the scheduler's slack leaves. The budgets are measured on the scheduler's own copy of the queue, which is faster than the queue synthesized alone and moves by up to 100 ps from one RTL change to the next. The pick was restructured so that the batch turn and the insert link no longer cross the queues several times in a cycle, and the scheduler (+245.7 ps) and the write queue (+65.5 ps) pass, but whether the scheduler closes at 3.0 ns once laid out is not known until it is laid out (Synthesis and layout, Unit timing before layout).
 - `.ci/run` on the current tree was measured on eight cores beside two layouts, a synthesis and a testbench build (29.1 minutes), not on an idle machine, and not pinned to two cores. The two-core figure (60.7 minutes) is of an earlier tree with 218 test runs, and the current tree adds 59 runs.
 - Hold repair adds many delay cells, because every output of a unit must hold its value 275 ps past the clock edge at the fast corner (150 ps of virtual clock latency, 50 ps of uncertainty and 75 ps of the split's allowance). The register file's second run took 3,322 delay cells after clock tree synthesis, a quarter of its area (Synthesis and layout, Layout runs).
