@@ -124,11 +124,12 @@ older row hit with no open link. A bank takes part in the pick when it holds suc
 allows a column command, and when any bank outside the last bank group takes part, only those banks do. The
 bank of a promoted head takes part only when the head itself is such an entry, and while it is one with
 tCCD_S above tCCD_L (a flag that the scheduler registers from the active table), only the banks of the
-head's bank group take part. An entry is picked when it is
-such an entry, its bank takes part, and no bank that takes part holds an older one. The late inputs thus reach
-each entry through a 16-bit mask. Four masks are formed, with and without the bank group preference and the
-promotion, before the promotion flag and the presence of a preferred bank choose between them. The result is
-exactly the entry that an oldest-first search over every entry finds.
+head's bank group take part. The oldest such entry of each bank is found from registered state, with its
+position in the queue, and a 16 by 16 order of the banks is formed from those positions. The pick is the bank
+that takes part and that no other taking part is ahead of, and within it that bank's oldest entry. The late
+inputs thus reach a choice among 16 banks and not among the entries. Four picks are formed, with and without
+the bank group preference and the promotion, before the promotion flag and the presence of a preferred bank
+choose between them. The result is exactly the entry that an oldest-first search over every entry finds.
 
 The row pick takes its late inputs (``phc_sch_q_act_ok`` and ``phc_sch_q_pre_ok``) in the same way. Every
 entry is given the banks that hold an older entry with no open link, for ACT, and the banks that hold an older

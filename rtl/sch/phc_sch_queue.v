@@ -187,6 +187,7 @@ module phc_sch_queue #(
   // per-entry terms
   wire [DEPTH-1:0] phc_sch_q_flag_upd;
   wire [DEPTH-1:0] phc_sch_q_act_match;
+  wire [DEPTH-1:0] phc_sch_q_act_other;
   wire [DEPTH-1:0] phc_sch_q_link;
   wire [DEPTH-1:0] phc_sch_q_col_base;
   wire [DEPTH-1:0] phc_sch_q_act_cand;
@@ -195,7 +196,6 @@ module phc_sch_queue #(
   wire [DEPTH-1:0] phc_sch_q_match;
   wire [DEPTH-1:0] phc_sch_q_older;
   wire [DEPTH-1:0] phc_sch_q_older_second;
-  wire [DEPTH-1:0] phc_sch_q_ap;
   wire [DEPTH-1:0] phc_sch_q_old;
   wire [DEPTH-1:0] phc_sch_q_old_next;
   reg [CNT_W-1:0] phc_sch_q_old_count_q;
@@ -214,12 +214,12 @@ module phc_sch_queue #(
       assign phc_sch_q_old_next[j] = phc_sch_q_old_count_q == j;
 
       assign phc_sch_q_bank_hot[j*PHC_NUM_BANK+:PHC_NUM_BANK] = BANK_ONE << phc_sch_q_ent_bank;
-      assign phc_sch_q_act_match[j] = phc_sch_q_upd_bank == phc_sch_q_ent_bank &&
-          phc_sch_q_upd_row == phc_sch_q_ent_row;
-      assign phc_sch_q_flag_upd[j] =
-          (phc_sch_q_upd_act && phc_sch_q_upd_bank == phc_sch_q_ent_bank) ?
-          (phc_sch_q_upd_row == phc_sch_q_ent_row) :
-          (phc_sch_q_flag_q[j] && !phc_sch_q_upd_close[phc_sch_q_ent_bank]);
+      wire phc_sch_q_ent_upd_bank = phc_sch_q_upd_bank == phc_sch_q_ent_bank;
+      wire phc_sch_q_ent_upd_row = phc_sch_q_upd_row == phc_sch_q_ent_row;
+      assign phc_sch_q_act_match[j] = phc_sch_q_ent_upd_bank && phc_sch_q_ent_upd_row;
+      assign phc_sch_q_act_other[j] = phc_sch_q_ent_upd_bank && !phc_sch_q_ent_upd_row;
+      assign phc_sch_q_flag_upd[j] = (phc_sch_q_upd_act && phc_sch_q_ent_upd_bank) ?
+          phc_sch_q_ent_upd_row : (phc_sch_q_flag_q[j] && !phc_sch_q_upd_close[phc_sch_q_ent_bank]);
       // a link clears with the write issue of the cycle before, which the flop does not yet hold
       assign phc_sch_q_link[j] = phc_sch_q_link_q[j] &&
           !(phc_sch_q_wr_issue_q &&
@@ -228,7 +228,6 @@ module phc_sch_queue #(
       // column candidate before the bank's timing
       assign phc_sch_q_col_base[j] = phc_sch_q_valid_q[j] && phc_sch_q_flag_q[j] &&
           !phc_sch_q_link[j];
-      assign phc_sch_q_ap[j] = !phc_sch_q_other_hit[phc_sch_q_ent_bank];
 
       // row readiness
       assign phc_sch_q_act_cand[j] = phc_sch_q_valid_q[j] && !phc_sch_q_link[j] &&
@@ -296,8 +295,32 @@ module phc_sch_queue #(
     end
   endfunction
 
-  // column pick: the timing inputs arrive late, so each entry is masked ahead of them by the banks
-  // that hold an older candidate
+  // The column pick chooses among banks. The oldest candidate of each bank and its position are found
+  // from the flops, ahead of the late timing inputs, the ready banks are ordered by those positions, and
+  // each entry then looks up its own bank's result.
+  localparam integer INDEX_W = $clog2(DEPTH);
+
+  // banks whose entry is ready with no ready entry of another bank ahead of it
+  function automatic [PHC_NUM_BANK-1:0] oldest_bank(input [PHC_NUM_BANK-1:0] ready,
+                                                    input [PHC_NUM_BANK*PHC_NUM_BANK-1:0] ahead);
+    integer bank;
+    begin
+      for (bank = 0; bank < PHC_NUM_BANK; bank = bank + 1) begin
+        oldest_bank[bank] = ready[bank] && !(|(ready & ahead[bank*PHC_NUM_BANK+:PHC_NUM_BANK]));
+      end
+    end
+  endfunction
+
+  function automatic [PHC_BANK_W-1:0] bank_code(input [PHC_NUM_BANK-1:0] hot);
+    integer bank;
+    begin
+      bank_code = {PHC_BANK_W{1'b0}};
+      for (bank = 0; bank < PHC_NUM_BANK; bank = bank + 1) begin
+        bank_code = bank_code | ({PHC_BANK_W{hot[bank]}} & bank[PHC_BANK_W-1:0]);
+      end
+    end
+  endfunction
+
   wire [DEPTH*PHC_NUM_BANK-1:0] phc_sch_q_col_hot;
   generate
     for (j = 0; j < DEPTH; j = j + 1) begin : g_col_hot
@@ -308,6 +331,49 @@ module phc_sch_queue #(
   wire [DEPTH*PHC_NUM_BANK-1:0] phc_sch_q_col_seen;
   wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_has;
   assign {phc_sch_q_bank_has, phc_sch_q_col_seen} = bank_seen(phc_sch_q_col_hot);
+
+  // oldest candidate of its bank
+  wire [DEPTH-1:0] phc_sch_q_col_first;
+  generate
+    for (j = 0; j < DEPTH; j = j + 1) begin : g_col_first
+      assign phc_sch_q_col_first[j] = phc_sch_q_col_base[j] &&
+          !(|(phc_sch_q_col_seen[j*PHC_NUM_BANK+:PHC_NUM_BANK] &
+              phc_sch_q_bank_hot[j*PHC_NUM_BANK+:PHC_NUM_BANK]));
+    end
+  endgenerate
+
+  // position of each bank's oldest candidate
+  reg [PHC_NUM_BANK*INDEX_W-1:0] phc_sch_q_col_index;
+  integer x, y;
+  always @(*) begin
+    phc_sch_q_col_index = {(PHC_NUM_BANK * INDEX_W) {1'b0}};
+    for (x = 0; x < DEPTH; x = x + 1) begin
+      for (y = 0; y < PHC_NUM_BANK; y = y + 1) begin
+        phc_sch_q_col_index[y*INDEX_W+:INDEX_W] = phc_sch_q_col_index[y*INDEX_W+:INDEX_W] |
+            ({INDEX_W{phc_sch_q_col_first[x] & phc_sch_q_bank_hot[x*PHC_NUM_BANK+y]}} & x[INDEX_W-1:0]);
+      end
+    end
+  end
+
+  // Order of the banks' candidates, bank c's ahead of bank b's at b*PHC_NUM_BANK+c. Candidates of two
+  // banks are different entries, so one of each pair is compared and the other is its complement. A bank
+  // without a candidate is never ready, so its terms need no care.
+  wire [PHC_NUM_BANK*PHC_NUM_BANK-1:0] phc_sch_q_col_ahead;
+  genvar b, c;
+  generate
+    for (b = 0; b < PHC_NUM_BANK; b = b + 1) begin : g_order
+      for (c = 0; c < PHC_NUM_BANK; c = c + 1) begin : g_ahead
+        if (c < b) begin : g_compare
+          assign phc_sch_q_col_ahead[b*PHC_NUM_BANK+c] =
+              phc_sch_q_col_index[c*INDEX_W+:INDEX_W] < phc_sch_q_col_index[b*INDEX_W+:INDEX_W];
+        end else if (c > b) begin : g_complement
+          assign phc_sch_q_col_ahead[b*PHC_NUM_BANK+c] = !phc_sch_q_col_ahead[c*PHC_NUM_BANK+b];
+        end else begin : g_self
+          assign phc_sch_q_col_ahead[b*PHC_NUM_BANK+c] = 1'b0;
+        end
+      end
+    end
+  endgenerate
 
   wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_far;
   wire [PHC_NUM_BANK-1:0] phc_sch_q_head_group;
@@ -336,26 +402,32 @@ module phc_sch_queue #(
   wire [PHC_NUM_BANK-1:0] phc_sch_q_bank_ready = phc_sch_q_promo ? phc_sch_q_ready_promo :
       phc_sch_q_ready_base;
 
-  // every mask ahead of the choice between them, to keep the preference off the long path
+  // every order ahead of the choice between them, to keep the preference off the long path
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_oldest_base = oldest_bank(
+      phc_sch_q_ready_base, phc_sch_q_col_ahead
+  );
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_oldest_pref_base = oldest_bank(
+      phc_sch_q_pref_base, phc_sch_q_col_ahead
+  );
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_oldest_promo = oldest_bank(
+      phc_sch_q_ready_promo, phc_sch_q_col_ahead
+  );
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_oldest_pref_promo = oldest_bank(
+      phc_sch_q_pref_promo, phc_sch_q_col_ahead
+  );
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_pick_base = phc_sch_q_any_base ? phc_sch_q_oldest_pref_base :
+      phc_sch_q_oldest_base;
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_pick_promo = phc_sch_q_any_promo ? phc_sch_q_oldest_pref_promo :
+      phc_sch_q_oldest_promo;
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_col_pick = phc_sch_q_promo ? phc_sch_q_pick_promo :
+      phc_sch_q_pick_base;
+
+  // each entry looks up its own bank
   wire [DEPTH-1:0] phc_sch_q_col_oh;
   generate
     for (j = 0; j < DEPTH; j = j + 1) begin : g_col_oh
-      wire [PHC_BANK_W-1:0] phc_sch_q_ent_bank = phc_sch_q_bank_q[j*PHC_BANK_W+:PHC_BANK_W];
-      wire [PHC_NUM_BANK-1:0] phc_sch_q_ent_seen = phc_sch_q_col_seen[j*PHC_NUM_BANK+:PHC_NUM_BANK];
-      wire phc_sch_q_ent_ready_base = phc_sch_q_ready_base[phc_sch_q_ent_bank] &&
-          !(|(phc_sch_q_ready_base & phc_sch_q_ent_seen));
-      wire phc_sch_q_ent_pref_base = phc_sch_q_pref_base[phc_sch_q_ent_bank] &&
-          !(|(phc_sch_q_pref_base & phc_sch_q_ent_seen));
-      wire phc_sch_q_ent_ready_promo = phc_sch_q_ready_promo[phc_sch_q_ent_bank] &&
-          !(|(phc_sch_q_ready_promo & phc_sch_q_ent_seen));
-      wire phc_sch_q_ent_pref_promo = phc_sch_q_pref_promo[phc_sch_q_ent_bank] &&
-          !(|(phc_sch_q_pref_promo & phc_sch_q_ent_seen));
-      wire phc_sch_q_ent_base = phc_sch_q_any_base ? phc_sch_q_ent_pref_base :
-          phc_sch_q_ent_ready_base;
-      wire phc_sch_q_ent_promo = phc_sch_q_any_promo ? phc_sch_q_ent_pref_promo :
-          phc_sch_q_ent_ready_promo;
-      assign phc_sch_q_col_oh[j] = phc_sch_q_col_base[j] &&
-          (phc_sch_q_promo ? phc_sch_q_ent_promo : phc_sch_q_ent_base);
+      assign phc_sch_q_col_oh[j] = phc_sch_q_col_first[j] &&
+          |(phc_sch_q_col_pick & phc_sch_q_bank_hot[j*PHC_NUM_BANK+:PHC_NUM_BANK]);
     end
   endgenerate
 
@@ -410,12 +482,11 @@ module phc_sch_queue #(
   // one-hot field muxes
   reg [PHC_NUM_BANK-1:0] phc_sch_q_older_hit_d;
   reg [PHC_NUM_BANK-1:0] phc_sch_q_older_second_hit_d;
+  reg [PHC_NUM_BANK-1:0] phc_sch_q_busy_other;
   integer i;
   always @(*) begin
-    phc_sch_q_col_bank = {PHC_BANK_W{1'b0}};
     phc_sch_q_col_col = {PHC_COL_W{1'b0}};
     phc_sch_q_col_slot = {SLOT_W{1'b0}};
-    phc_sch_q_col_ap = 1'b0;
     phc_sch_q_row_bank = {PHC_BANK_W{1'b0}};
     phc_sch_q_row_addr = {PHC_ROW_W{1'b0}};
     phc_sch_q_row_act = 1'b0;
@@ -425,15 +496,12 @@ module phc_sch_queue #(
     phc_sch_q_older_hit_d = {PHC_NUM_BANK{1'b0}};
     phc_sch_q_older_second_hit_d = {PHC_NUM_BANK{1'b0}};
     phc_sch_q_busy_d = {PHC_NUM_BANK{1'b0}};
-    phc_sch_q_busy_issue_d = {PHC_NUM_BANK{1'b0}};
+    phc_sch_q_busy_other = {PHC_NUM_BANK{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
-      phc_sch_q_col_bank = phc_sch_q_col_bank |
-          ({PHC_BANK_W{phc_sch_q_col_oh[i]}} & phc_sch_q_bank_q[i*PHC_BANK_W+:PHC_BANK_W]);
       phc_sch_q_col_col = phc_sch_q_col_col |
           ({PHC_COL_W{phc_sch_q_col_oh[i]}} & phc_sch_q_col_q[i*PHC_COL_W+:PHC_COL_W]);
       phc_sch_q_col_slot = phc_sch_q_col_slot |
           ({SLOT_W{phc_sch_q_col_oh[i]}} & phc_sch_q_slot_q[i*SLOT_W+:SLOT_W]);
-      phc_sch_q_col_ap = phc_sch_q_col_ap | (phc_sch_q_col_oh[i] & phc_sch_q_ap[i]);
       phc_sch_q_row_bank = phc_sch_q_row_bank |
           ({PHC_BANK_W{phc_sch_q_row_oh[i]}} & phc_sch_q_bank_q[i*PHC_BANK_W+:PHC_BANK_W]);
       phc_sch_q_row_addr = phc_sch_q_row_addr |
@@ -454,14 +522,21 @@ module phc_sch_queue #(
            phc_sch_q_bank_hot[i*PHC_NUM_BANK+:PHC_NUM_BANK]);
       phc_sch_q_busy_d = phc_sch_q_busy_d |
           ({PHC_NUM_BANK{phc_sch_q_valid_q[i]}} & phc_sch_q_bank_hot[i*PHC_NUM_BANK+:PHC_NUM_BANK]);
-      phc_sch_q_busy_issue_d = phc_sch_q_busy_issue_d |
-          ({PHC_NUM_BANK{phc_sch_q_valid_q[i] & !phc_sch_q_col_oh[i]}} &
+      phc_sch_q_busy_other = phc_sch_q_busy_other |
+          ({PHC_NUM_BANK{phc_sch_q_valid_q[i] & !phc_sch_q_col_first[i]}} &
            phc_sch_q_bank_hot[i*PHC_NUM_BANK+:PHC_NUM_BANK]);
     end
+
+    // the picked bank keeps its entries other than the picked one
+    phc_sch_q_busy_issue_d = (phc_sch_q_busy_d & ~phc_sch_q_col_pick) |
+        (phc_sch_q_busy_other & phc_sch_q_col_pick);
     if (phc_sch_q_ins_valid) begin
       phc_sch_q_busy_d = phc_sch_q_busy_d | (BANK_ONE << phc_sch_q_ins_bank);
       phc_sch_q_busy_issue_d = phc_sch_q_busy_issue_d | (BANK_ONE << phc_sch_q_ins_bank);
     end
+
+    phc_sch_q_col_bank = bank_code(phc_sch_q_col_pick);
+    phc_sch_q_col_ap   = |(phc_sch_q_col_pick & ~phc_sch_q_other_hit);
   end
 
   // per-bank hit count of the registered flags, saturating at two, and the count of the entries of
@@ -505,23 +580,32 @@ module phc_sch_queue #(
     phc_sch_q_queue_hit = phc_sch_q_hit_ge1;
   end
 
-  // Progress by time alone, with the flags as the bus command leaves them. It is formed per bank, and
-  // the scheduler masks the miss banks with the other queue's hits, which come late, at the last level.
-  reg [PHC_NUM_BANK-1:0] phc_sch_q_free_hit;
-  reg [PHC_NUM_BANK-1:0] phc_sch_q_free_miss;
+  // Progress by time alone, with the flags as the bus command leaves them. It is formed per bank from the
+  // registered flags and corrected per bank like the hits, and the scheduler masks the miss banks with
+  // the other queue's hits, which come late, at the last level.
+  reg [PHC_NUM_BANK-1:0] phc_sch_q_free_hit_base;
+  reg [PHC_NUM_BANK-1:0] phc_sch_q_free_miss_base;
   integer m;
   always @(*) begin
-    phc_sch_q_free_hit  = {PHC_NUM_BANK{1'b0}};
-    phc_sch_q_free_miss = {PHC_NUM_BANK{1'b0}};
+    phc_sch_q_free_hit_base  = {PHC_NUM_BANK{1'b0}};
+    phc_sch_q_free_miss_base = {PHC_NUM_BANK{1'b0}};
     for (m = 0; m < DEPTH; m = m + 1) begin
-      phc_sch_q_free_hit = phc_sch_q_free_hit |
-          ({PHC_NUM_BANK{phc_sch_q_free[m] & phc_sch_q_flag_upd[m]}} &
+      phc_sch_q_free_hit_base = phc_sch_q_free_hit_base |
+          ({PHC_NUM_BANK{phc_sch_q_free[m] & phc_sch_q_flag_q[m]}} &
            phc_sch_q_bank_hot[m*PHC_NUM_BANK+:PHC_NUM_BANK]);
-      phc_sch_q_free_miss = phc_sch_q_free_miss |
-          ({PHC_NUM_BANK{phc_sch_q_free[m] & !phc_sch_q_flag_upd[m]}} &
+      phc_sch_q_free_miss_base = phc_sch_q_free_miss_base |
+          ({PHC_NUM_BANK{phc_sch_q_free[m] & !phc_sch_q_flag_q[m]}} &
            phc_sch_q_bank_hot[m*PHC_NUM_BANK+:PHC_NUM_BANK]);
     end
   end
+  wire phc_sch_q_act_free_hit = |(phc_sch_q_free & phc_sch_q_act_match);
+  wire phc_sch_q_act_free_miss = |(phc_sch_q_free & phc_sch_q_act_other);
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_free_hit = (phc_sch_q_free_hit_base & phc_sch_q_upd_keep) |
+      (phc_sch_q_upd_act_hot & {PHC_NUM_BANK{phc_sch_q_act_free_hit}});
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_free_closed = phc_sch_q_free_miss_base |
+      (phc_sch_q_upd_close & phc_sch_q_free_hit_base);
+  wire [PHC_NUM_BANK-1:0] phc_sch_q_free_miss = (phc_sch_q_free_closed & ~phc_sch_q_upd_act_hot) |
+      (phc_sch_q_upd_act_hot & {PHC_NUM_BANK{phc_sch_q_act_free_miss}});
 
   // a promoted head waits only for older hits of the other queue, and while it waits it bars its bank
   wire phc_sch_q_head_blocked = phc_sch_q_link[0] || phc_sch_q_force[phc_sch_q_head_bank_q] ||
