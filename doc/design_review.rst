@@ -555,6 +555,18 @@ recorded here in the same form.
      - ``promoted_read_behind_other_group_stream``, ``promoted_write_behind_other_group_stream``;
        ``a_read_wait`` and ``a_write_wait`` in every test
      - passes
+   * - D36
+     - With tRRD_S above tRRD_L (tRRD_L 4, tRRD_S 23, SCH_AGE.CAP 1), row misses of one bank group took
+       their ACTs at tRRD_L and each restarted the tRRD_S that the ACT of a promoted unit to a closed bank
+       of another group needed. The promotion barred younger units only from column commands, so the
+       promoted read or write took its ACT only after the stream stopped.
+     - high
+     - While the promoted head of the current batch's queue finds its bank closed and tRRD_S is above
+       tRRD_L, only the banks of its bank group take an ACT, from either queue (Interface specification,
+       Age cap). One head at a time is protected, so two promoted heads cannot bar each other.
+     - ``promoted_read_rrd_s_group_stream``, ``promoted_write_rrd_s_group_stream``; ``a_read_wait`` and
+       ``a_write_wait`` in every test
+     - passes
 
 Registered unit boundaries
 --------------------------

@@ -714,6 +714,8 @@ oldest unit of a queue has an age of at least SCH_AGE.CAP, it is promoted:
 * no younger unit of that queue takes a column command to its bank,
 * while its row is open, it is not linked to a queued write and tCCD_S is above tCCD_L, no younger unit
   of that queue takes a column command to another bank group,
+* while its bank is closed, its queue is the current batch's and tRRD_S is above tRRD_L, no unit of either
+  queue takes an ACT to another bank group,
 * its precharge waits only for row hits of the other queue that entered before it,
 * a batch of the other queue turns to its queue after at least MIN_BATCH column commands,
 * a batch of its own queue in which no promoted unit has yet taken a column command turns for the other

@@ -778,6 +778,14 @@ Scheduler and read return path
        ``promoted_write_behind_other_group_stream_ccd_s_sweep``, ``promoted_read_ccd_s_group_stream``, and
        ``a_rd_promoted_group_bar`` and ``a_wr_promoted_group_bar`` of the scheduler checker in every test
      -
+   * - With tRRD_S above tRRD_L, while a promoted unit of the current batch's queue finds its bank closed
+       no ACT goes to another bank group, so a promoted read or write to a closed bank behind a stream of
+       row misses of another bank group takes its ACT and column command within the wait bound while the
+       stream goes on (tRRD_L 4 with tRRD_S 23 or 26, then tRRD_L 2 to 4 with tRRD_S from tRRD_L + 4 to 40,
+       both pseudo-channels)
+     - ``promoted_read_rrd_s_group_stream``, ``promoted_write_rrd_s_group_stream``, and ``a_read_wait`` and
+       ``a_write_wait`` in every test
+     -
    * - Read and write waits past the age cap within the wait bound under all-bank refresh in continuous
        mode at tREFIab 32 and tRFCab 1
      - ``claim_wait_bound_continuous``, the scheduler checker in every test

@@ -102,7 +102,12 @@ from them, and nothing outside the scheduler sees the pick itself.
   queued after the decision is seen only here.
 
 Once the head of the current queue has waited at least the age cap, younger entries may not take a column
-command to its bank, and its PRE waits only for older hits in the other queue.
+command to its bank, and its PRE waits only for older hits in the other queue. With tRRD_S above tRRD_L, the
+ACTs of one bank group can follow each other at tRRD_L, and each restarts the tRRD_S that an ACT to another
+group needs. So while the promoted head of the batch's queue finds its bank closed in the tracker's state,
+only the banks of its bank group take an ACT, from either queue (``phc_sch_act_bar``). The scheduler registers
+the comparison of the two values from the active table. Only the head of the current batch's queue is
+protected, so two promoted heads in different groups cannot bar each other.
 
 The scheduler takes the bank of a REFpb on its bus, or every bank for a REFab, out of the refresh engine's
 claim mask (``phc_ref_claim``), because the engine ends the claim only at the end of that cycle. The result

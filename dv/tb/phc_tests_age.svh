@@ -570,6 +570,259 @@
     other_group_sweep("promoted_write_behind_other_group_stream_ccd_s_sweep", 1'b1);
   endtask
 
+  // promoted unit to a closed bank behind row misses of another bank group
+
+  localparam int RRD_GROUP_SEEN_RRD_L = 4;
+  localparam int RRD_GROUP_SEEN_READ_RRD_S = 23;
+  localparam int RRD_GROUP_SEEN_WRITE_RRD_S = 26;
+  localparam int RRD_GROUP_ROW_FIRST = 1000;
+  localparam int RRD_GROUP_ROW_LAST = 30000;
+
+  typedef struct {
+    longint cycle;
+    bit write;
+    int bank;
+    int row;
+    int col;
+  } rrd_group_col_t;
+
+  bit rrd_group_log_on;
+  int rrd_group_open_row[16];
+  rrd_group_col_t rrd_group_cols[$];
+
+  // column commands with the row open in their bank, which tells apart units of one column
+  always @(posedge clk) begin
+    if (rrd_group_log_on && dev_reset_n === 1'b1) begin
+      if (col_valid[other_group_pc] === 1'b1)
+        rrd_group_cols.push_back('{cycle_count, col_type[other_group_pc*2+1],
+                                   int'({col_bg[other_group_pc*2+:2], col_ba[other_group_pc*2+:2]}),
+                                   rrd_group_open_row[{col_bg[other_group_pc*2+:2],
+                                                       col_ba[other_group_pc*2+:2]}],
+                                   int'(col_addr[other_group_pc*4+:4])});
+      if (row_valid[other_group_pc] === 1'b1 && row_type[other_group_pc*4+:4] == PHC_ROW_ACT)
+        rrd_group_open_row[{row_bg[other_group_pc*2+:2], row_ba[other_group_pc*2+:2]}] =
+            int'(row_addr[other_group_pc*15+:15]);
+    end
+  end
+
+  // single units to random rows and columns of the four banks of bank group 1, IDs 1 to 15, a new
+  // one whenever fewer than depth are outstanding
+  task automatic rrd_group_stream(bit write, int pc, int depth);
+    phc_axi_burst live[$];
+    phc_axi_burst open[$];
+    other_group_running = 1'b1;
+    while (!other_group_stop) begin
+      open.delete();
+      foreach (live[i]) if (!live[i].done) open.push_back(live[i]);
+      live = open;
+      if (live.size() < depth) begin
+        int row = $urandom_range(RRD_GROUP_ROW_LAST, RRD_GROUP_ROW_FIRST);
+        phc_axi_burst burst = unit_burst(write, 8'($urandom_range(15, 1)),
+                                         mode0_addr(pc, 1, $urandom_range(3), row, $urandom_range(15)));
+        queue_burst(burst);
+        live.push_back(burst);
+        other_group_sent.push_back(burst);
+      end else begin
+        @(posedge clk);
+      end
+    end
+    other_group_running = 1'b0;
+  endtask
+
+  // Last cycle by which every stream unit that came before the odd unit has taken its column
+  // command. A read has taken it by its R beat. Writes to one unit are performed in AW order, so the
+  // n-th write to a bank, row and column has the n-th WR to them.
+  function automatic longint rrd_group_older_done(bit write, longint odd_hs, output int missing);
+    longint last = 0;
+    int seen[longint];
+    if (!write) return other_group_older_done(write, odd_hs, missing);
+    missing = 0;
+    foreach (other_group_sent[i]) begin
+      phc_axi_burst burst = other_group_sent[i];
+      int bank = 4 + int'(burst.addr[14:13]);
+      int row = int'(burst.addr[29:15]);
+      int col = int'(burst.addr[12:9]);
+      longint key = longint'(bank) << 24 | longint'(row) << 4 | longint'(col);
+      int rank;
+      int taken = 0;
+      longint found = SCHED_NONE;
+      if (burst.hs_time < 0 || burst.hs_time >= odd_hs) continue;
+      rank = seen.exists(key) ? seen[key] : 0;
+      seen[key] = rank + 1;
+      foreach (rrd_group_cols[j]) begin
+        if (rrd_group_cols[j].write && rrd_group_cols[j].bank == bank &&
+            rrd_group_cols[j].row == row && rrd_group_cols[j].col == col) begin
+          if (taken == rank) begin
+            found = rrd_group_cols[j].cycle;
+            break;
+          end
+          taken++;
+        end
+      end
+      if (found == SCHED_NONE) missing++;
+      else if (found > last) last = found;
+    end
+    return last;
+  endfunction
+
+  // least spacing of two ACTs of bank group 1 in the window
+  function automatic longint rrd_group_act_gap(int pc, longint from, longint to);
+    longint gap = SCHED_NONE;
+    longint previous = SCHED_NONE;
+    foreach (sched_log[i]) begin
+      if (sched_log[i].cycle <= from || sched_log[i].cycle >= to || sched_log[i].pc != pc ||
+          sched_log[i].kind != int'(PHC_ROW_ACT) || sched_log[i].bank / 4 != 1)
+        continue;
+      if (previous != SCHED_NONE && (gap == SCHED_NONE || sched_log[i].cycle - previous < gap))
+        gap = sched_log[i].cycle - previous;
+      previous = sched_log[i].cycle;
+    end
+    return gap;
+  endfunction
+
+  // Point 0 runs its reset table apart from the given tRRD_L and the longer tRRD_S, loaded through a
+  // switch, with refresh off, SCH_AGE.CAP 1, MIN_BATCH 0 and watermarks of 32 and 0. Row misses of
+  // bank group 1 can take their ACTs at tRRD_L, and each restarts the tRRD_S that an ACT of another
+  // group needs. One unit of the same direction then goes to a closed bank of bank group 0 and is
+  // promoted, and it must take its ACT and column command within the wait bound and before the
+  // stream stops. Its wait is taken to start once it has reached the age cap and every stream unit
+  // ahead of it has issued.
+  task automatic rrd_group_run(string label, bit write, int pc, int bank, int rrd_l, int rrd_s);
+    phc_dev_pkg::phc_timing_t t = phc_dev_pkg::reset_table(0);
+    int row = $urandom_range(RRD_GROUP_ROW_LAST, RRD_GROUP_ROW_FIRST);
+    int cap = 1;
+    int min_batch = 0;
+    string kind = write ? "write" : "read";
+    phc_axi_burst odd;
+    phc_axi_burst check_read;
+    longint entered;
+    longint older_done;
+    longint start;
+    longint odd_act;
+    longint odd_col;
+    longint stopped;
+    longint wait_cycles;
+    longint lead_gap;
+    int missing;
+    int passed = 0;
+    int bound;
+
+    wait_idle();
+    t.rrd_l = rrd_l;
+    t.rrd_s = rrd_s;
+    program_table(0, t);
+    set_refresh(int'(PHC_REF_OFF), 1, 8, 4, 0, 6, 1);
+    dev_refresh_cfg(int'(PHC_REF_OFF), 8);
+    apb_write(PHC_R_SCH_WM, 32'd32 | 32'(min_batch) << 16);
+    apb_write(PHC_R_SCH_AGE, 32'(cap));
+    apb_write(PHC_R_PD, 32'(PHC_CFG_RST_PD_IDLE) << 16);
+    switch_point(0);
+    check_rules(label, int'(PHC_REF_OFF), 8, 4, 1'b0);
+    backpressure(0, 100);
+    t = sched_table();
+
+    // stream, odd unit, stream
+    other_group_sent.delete();
+    other_group_pc = pc;
+    rrd_group_cols.delete();
+    foreach (rrd_group_open_row[i]) rrd_group_open_row[i] = -1;
+    rrd_group_log_on = 1'b1;
+    sched_log.delete();
+    sched_log_on = 1'b1;
+    other_group_stop = 1'b0;
+    fork
+      rrd_group_stream(write, pc, write ? OTHER_GROUP_WRITE_DEPTH : OTHER_GROUP_READ_DEPTH);
+    join_none
+    repeat (write ? OTHER_GROUP_WRITE_LEAD : OTHER_GROUP_READ_LEAD) @(posedge clk);
+    odd = unit_burst(write, 8'd0, mode0_addr(pc, 0, bank % 4, row, $urandom_range(15)));
+    queue_burst(odd);
+    while (!odd.hs_done || (write && odd.w_sent < odd.beats)) @(posedge clk);
+    entered = cycle_count;
+    repeat (OTHER_GROUP_AFTER) @(posedge clk);
+    other_group_stop = 1'b1;
+    while (other_group_running) @(posedge clk);
+    stopped = cycle_count;
+    wait_idle();
+
+    // a write has its B before its WR
+    odd_col = sched_find_col(pc, write, bank, odd.hs_time);
+    while (odd_col == SCHED_NONE && cycle_count < stopped + OTHER_GROUP_DRAIN) begin
+      repeat (16) @(posedge clk);
+      odd_col = sched_find_col(pc, write, bank, odd.hs_time);
+    end
+    sched_log_on = 1'b0;
+    rrd_group_log_on = 1'b0;
+
+    // the written data reads back
+    if (write) begin
+      check_read = unit_burst(1'b0, 8'd0, odd.addr);
+      queue_burst(check_read);
+      await(check_read);
+    end
+
+    // wait against the bound, k 0 and n 2 with refresh off
+    older_done = rrd_group_older_done(write, odd.hs_time, missing);
+    start = (older_done + 1 > entered + longint'(cap)) ? older_done + 1 : entered + longint'(cap);
+    odd_act = sched_find(pc, int'(PHC_ROW_ACT), bank, odd.hs_time);
+    lead_gap = rrd_group_act_gap(pc, 0, odd.hs_time);
+    wait_cycles = (odd_col == SCHED_NONE ? cycle_count : odd_col) - start;
+    if (wait_cycles < 0) wait_cycles = 0;
+    bound = wait_bound(t, write, min_batch, 0, 2, 1'b0);
+    foreach (sched_log[i])
+    if (sched_log[i].pc == pc && sched_log[i].kind == int'(PHC_ROW_ACT) &&
+        sched_log[i].bank / 4 == 1 && sched_log[i].cycle > start &&
+        (odd_act == SCHED_NONE || sched_log[i].cycle < odd_act))
+      passed++;
+    $display("%s: tRRD_L %0d, tRRD_S %0d, PC%0d, %s to bank %0d entered at %0d, units ahead of it issued by %0d, ACT at %0d, column command at %0d, %0d stream ACTs between its wait start and its ACT, least stream ACT spacing before it %0d, stream stopped at %0d, wait %0d, bound %0d",
+             label, rrd_l, rrd_s, pc, kind, bank, entered, older_done, odd_act, odd_col, passed,
+             lead_gap, stopped, wait_cycles, bound);
+
+    check(lead_gap != SCHED_NONE && lead_gap < longint'(rrd_s), $sformatf(
+          "%s: tRRD_L %0d, tRRD_S %0d, PC%0d, the stream alone spaced its ACTs by at least %0d cycles, not below tRRD_S",
+          label, rrd_l, rrd_s, pc, lead_gap));
+    check(missing == 0, $sformatf("%s: %0d stream units ahead of the %s have no column command",
+                                  label, missing, kind));
+    check(odd.done && !odd.bad, $sformatf("%s: %s did not complete cleanly", label,
+                                          odd.describe()));
+    check(odd_act != SCHED_NONE && odd_act < stopped, $sformatf(
+          "%s: tRRD_L %0d, tRRD_S %0d, PC%0d, the %s of bank group 0 took no ACT before the stream stopped at %0d (ACT at %0d)",
+          label, rrd_l, rrd_s, pc, kind, stopped, odd_act));
+    check(odd_col != SCHED_NONE, $sformatf(
+          "%s: tRRD_L %0d, tRRD_S %0d, PC%0d, the %s of bank group 0 took no column command within %0d cycles of the stream stopping at %0d",
+          label, rrd_l, rrd_s, pc, kind, OTHER_GROUP_DRAIN, stopped));
+    check(odd_col == SCHED_NONE || odd_col < stopped, $sformatf(
+          "%s: tRRD_L %0d, tRRD_S %0d, PC%0d, the %s of bank group 0 took its column command at %0d, after the stream stopped at %0d",
+          label, rrd_l, rrd_s, pc, kind, odd_col, stopped));
+    check(wait_cycles <= longint'(bound + BEHIND_FRONT), $sformatf(
+          "%s: tRRD_L %0d, tRRD_S %0d, PC%0d, the %s of bank group 0 waited %0d cycles past the age cap, bound %0d",
+          label, rrd_l, rrd_s, pc, kind, wait_cycles, bound + BEHIND_FRONT));
+    foreach (other_group_sent[i])
+    check(other_group_sent[i].done && !other_group_sent[i].bad, $sformatf(
+          "%s: %s did not complete cleanly", label, other_group_sent[i].describe()));
+    if (write)
+      check(check_read.done && !check_read.bad, $sformatf(
+            "%s: read back of the write, %s, did not complete cleanly", label,
+            check_read.describe()));
+  endtask
+
+  // The case seen on one pseudo-channel, then a random tRRD_L of 2 to 4 with tRRD_S at least four
+  // above it on the other.
+  task automatic rrd_group_pair(string label, bit write, int seen_bank, int seen_rrd_s);
+    int pc = $urandom_range(1);
+    int rrd_l = $urandom_range(4, 2);
+    int rrd_s = $urandom_range(40, rrd_l + 4);
+    rrd_group_run(label, write, pc, sched_bank(0, seen_bank), RRD_GROUP_SEEN_RRD_L, seen_rrd_s);
+    rrd_group_run(label, write, 1 - pc, sched_bank(0, $urandom_range(3)), rrd_l, rrd_s);
+  endtask
+
+  task automatic test_promoted_read_rrd_s_group_stream();
+    rrd_group_pair("promoted_read_rrd_s_group_stream", 1'b0, 3, RRD_GROUP_SEEN_READ_RRD_S);
+  endtask
+
+  task automatic test_promoted_write_rrd_s_group_stream();
+    rrd_group_pair("promoted_write_rrd_s_group_stream", 1'b1, 2, RRD_GROUP_SEEN_WRITE_RRD_S);
+  endtask
+
 `ifndef PHC_GATE
   // longest wait past the age cap that the scheduler checkers saw, which the gate-level netlist
   // does not keep
@@ -705,6 +958,8 @@
       fork test_promoted_read_behind_other_group_stream_ccd_s_sweep(); join
       "promoted_write_behind_other_group_stream_ccd_s_sweep":
       fork test_promoted_write_behind_other_group_stream_ccd_s_sweep(); join
+      "promoted_read_rrd_s_group_stream": fork test_promoted_read_rrd_s_group_stream(); join
+      "promoted_write_rrd_s_group_stream": fork test_promoted_write_rrd_s_group_stream(); join
 `ifndef PHC_GATE
       "promoted_wait_one_group_ccd_l": fork test_promoted_wait_one_group_ccd_l(); join
       "promoted_wait_random_ccd_l_per_bank": fork test_promoted_wait_random_ccd_l_per_bank(); join

@@ -296,9 +296,12 @@ module phc_sch (
   reg phc_sch_xp_long_q;
   reg phc_sch_xs_long_q;
   reg phc_sch_ccds_over_q;
+  reg phc_sch_rrds_over_q;
 
   wire [PHC_T_CCDS_W-1:0] phc_sch_ccds = phc_fpu_tbl[PHC_T_CCDS_LSB+:PHC_T_CCDS_W];
   wire [PHC_T_CCDL_W-1:0] phc_sch_ccdl = phc_fpu_tbl[PHC_T_CCDL_LSB+:PHC_T_CCDL_W];
+  wire [PHC_T_RRDS_W-1:0] phc_sch_rrds = phc_fpu_tbl[PHC_T_RRDS_LSB+:PHC_T_RRDS_W];
+  wire [PHC_T_RRDL_W-1:0] phc_sch_rrdl = phc_fpu_tbl[PHC_T_RRDL_LSB+:PHC_T_RRDL_W];
 
   // the table changes only at a configuration load with both buses idle, so the flags may trail it
   always @(posedge clk or negedge rst_n) begin
@@ -318,6 +321,7 @@ module phc_sch (
       phc_sch_xp_long_q    <= 1'b1;
       phc_sch_xs_long_q    <= 1'b1;
       phc_sch_ccds_over_q  <= 1'b1;
+      phc_sch_rrds_over_q  <= 1'b1;
     end else begin
       phc_sch_ccds_long_q  <= |phc_fpu_tbl[PHC_T_CCDS_LSB+1+:PHC_T_CCDS_W-1];
       phc_sch_ccdl_long_q  <= |phc_fpu_tbl[PHC_T_CCDL_LSB+1+:PHC_T_CCDL_W-1];
@@ -334,6 +338,7 @@ module phc_sch (
       phc_sch_xp_long_q    <= |phc_fpu_tbl[PHC_T_XP_LSB+1+:PHC_T_XP_W-1];
       phc_sch_xs_long_q    <= |phc_fpu_tbl[PHC_T_XS_LSB+1+:PHC_T_XS_W-1];
       phc_sch_ccds_over_q  <= phc_sch_ccds > phc_sch_ccdl;
+      phc_sch_rrds_over_q  <= phc_sch_rrds > phc_sch_rrdl;
     end
   end
 
@@ -449,9 +454,29 @@ module phc_sch (
   // Every ACT waits while a claimed bank is closed, because an ACT to another bank restarts the
   // tRRD_S that its REFpb needs. A claimed bank with its ACT on the bus is open.
   wire phc_sch_ref_hold = |(phc_sch_claim & ~phc_btt_bank_open & ~phc_sch_bus_act_bank);
+
+  // With tRRD_S above tRRD_L, the ACTs of one bank group follow each other at tRRD_L and each restarts
+  // the tRRD_S that an ACT to another group waits for. So while the promoted head of the batch's queue
+  // has its bank closed, only its own bank group takes an ACT. One head at a time, so two promoted
+  // heads in different groups cannot bar each other.
+  wire phc_sch_bar_rd = !phc_sch_batch_q && phc_sch_rq_over_q &&
+      !phc_btt_bank_open[phc_sch_rq_head_bank_q];
+  wire phc_sch_bar_wr = phc_sch_batch_q && phc_sch_wq_over_q &&
+      !phc_btt_bank_open[phc_sch_wq_head_bank_q];
+  wire [PHC_BG_W-1:0] phc_sch_bar_bg = phc_sch_batch_q ?
+      phc_sch_wq_head_bank_q[PHC_BANK_W-1-:PHC_BG_W] : phc_sch_rq_head_bank_q[PHC_BANK_W-1-:PHC_BG_W];
+  reg [PHC_NUM_BANK-1:0] phc_sch_bar_group;
+  always @(*) begin
+    for (b = 0; b < PHC_NUM_BANK; b = b + 1) begin
+      phc_sch_bar_group[b] = b[PHC_BANK_W-1-:PHC_BG_W] == phc_sch_bar_bg;
+    end
+  end
+  wire [PHC_NUM_BANK-1:0] phc_sch_act_bar =
+      {PHC_NUM_BANK{phc_sch_rrds_over_q && (phc_sch_bar_rd || phc_sch_bar_wr)}} & ~phc_sch_bar_group;
+
   wire [PHC_NUM_BANK-1:0] phc_sch_act_ok =
       (phc_btt_act_ok | phc_sch_act_after_pre) & ~phc_sch_act_mask & ~phc_sch_claim &
-      {PHC_NUM_BANK{!phc_sch_ref_hold}};
+      ~phc_sch_act_bar & {PHC_NUM_BANK{!phc_sch_ref_hold}};
 
   wire phc_sch_promo_rd = !phc_sch_batch && phc_sch_rq_over_q;
   wire phc_sch_promo_wr = phc_sch_batch && phc_sch_wq_over_q;
