@@ -101,6 +101,10 @@ endif
 ifneq ($(filter phc_sch_rq phc_sch_wq,$(PHC_UNIT)),)
 export PDN_TCL = $(PHC_ROOT)/syn/asap7/queue_pdn.tcl
 export CORE_UTILIZATION = 35
+# Every thread of detailed routing holds its own worker grids, and the read queue's routing outgrew the
+# machine's memory, so it runs on four threads whatever the core count.
+export PRE_DETAIL_ROUTE_TCL = $(PHC_ROOT)/syn/asap7/queue_drt.tcl
+export PHC_DRT_THREADS = 4
 endif
 
 # At 35% the read queue's die (147.6 um) made detailed routing outgrow the machine's memory. At 45% the
@@ -120,7 +124,7 @@ endif
 # The queues are hard macros from their own runs (PHC_QUEUE_DIR). Their abstracts block M1 to M7 over
 # their whole area, so the scheduler's signals route beside them and its M8 stripes reach their M7 supply
 # pins. The die holds both queues side by side with 6 um at the outer edges, 16 um between them and 16 um
-# channels above and below for the scheduler's cells, and it has to change with the size of a queue.
+# channels above and below for the scheduler's cells, so it is computed from the sizes in their abstracts.
 # Global routing overflowed where the ports, the cells and the read queue's top pins meet beside the gap,
 # with 10 um channels and also with 16 um channels while a port sat on every track. With 16 um channels
 # and the ports two tracks apart it routed without overflow.
@@ -129,10 +133,21 @@ export PDN_TCL = $(PHC_ROOT)/syn/asap7/sch_pdn.tcl
 export MACRO_PLACEMENT_TCL = $(PHC_ROOT)/syn/asap7/sch_macros.tcl
 export MAX_ROUTING_LAYER = M7
 export CORE_UTILIZATION :=
-export DIE_AREA = 0 0 283.4 181.8
-export CORE_AREA = 1.08 1.08 282.32 180.72
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 PHC_QUEUES = $(foreach q,phc_sch_rq phc_sch_wq,$(PHC_QUEUE_DIR)/$(q)/results/asap7/$(q)/base/$(q))
+# the layout runs name the queue runs' folder, and synthesis with the queues as modules needs no die
+ifneq ($(PHC_QUEUE_DIR),)
+PHC_SCH_DIE := $(shell awk 'FNR == 1 {files++} $$1 == "SIZE" && !(FILENAME in size) {size[FILENAME]; \
+  width += $$2; if ($$4 > height) height = $$4} END {if (files == 2 && length(size) == 2) \
+  printf "%.1f %.1f", width + 28 + 2.16 + 0.05, height + 32 + 2.16 + 0.05}' \
+  $(addsuffix .lef,$(PHC_QUEUES)) 2>&1)
+ifneq ($(words $(PHC_SCH_DIE)),2)
+$(error the scheduler's die needs the abstracts of both queues in $(PHC_QUEUE_DIR))
+endif
+export DIE_AREA = 0 0 $(PHC_SCH_DIE)
+export CORE_AREA = 1.08 1.08 $(shell awk -v x=$(word 1,$(PHC_SCH_DIE)) -v y=$(word 2,$(PHC_SCH_DIE)) \
+  'BEGIN {printf "%.2f %.2f", x - 1.08, y - 1.08}')
+endif
 export ADDITIONAL_LEFS += $(addsuffix .lef,$(PHC_QUEUES))
 export ADDITIONAL_LIBS += $(addsuffix _WC.lib,$(PHC_QUEUES))
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib $(addsuffix _BC.lib,$(PHC_QUEUES))
