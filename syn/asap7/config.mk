@@ -101,10 +101,6 @@ endif
 ifneq ($(filter phc_sch_rq phc_sch_wq,$(PHC_UNIT)),)
 export PDN_TCL = $(PHC_ROOT)/syn/asap7/queue_pdn.tcl
 export CORE_UTILIZATION = 35
-# Every thread of detailed routing holds its own worker grids, and the read queue's routing outgrew the
-# machine's memory, so it runs on four threads whatever the core count.
-export PRE_DETAIL_ROUTE_TCL = $(PHC_ROOT)/syn/asap7/queue_drt.tcl
-export PHC_DRT_THREADS = 4
 endif
 
 # At 35% the read queue's die (147.6 um) made detailed routing outgrow the machine's memory. At 45% the
