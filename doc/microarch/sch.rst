@@ -138,7 +138,9 @@ choose between them. The result is exactly the entry that an oldest-first search
 
 The row pick takes its late inputs (``phc_sch_q_act_ok`` and ``phc_sch_q_pre_ok``) in the same way. Every
 entry is given the banks that hold an older entry with no open link, for ACT, and the banks that hold an older
-such entry that is not a row hit, for PRE.
+such entry that is not a row hit, for PRE. The bank, row, column and slot of each picked entry, and the slot of
+the youngest search match, are gathered by balanced OR trees over the entries, because a chain over the
+entries would follow the late inputs.
 
 The batch switches to writes when the write queue reaches the high watermark or the oldest write passes the
 age cap, and back to reads at the low watermark or when the oldest read passes the age cap. Either switch

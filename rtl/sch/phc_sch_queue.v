@@ -311,6 +311,25 @@ module phc_sch_queue #(
     end
   endfunction
 
+  // Fields of the entry that a one-hot vector picks, ORed up a balanced tree. The late timing inputs
+  // reach the one-hot vectors, and a chain over the entries would follow them.
+  localparam integer REC_W = PHC_ROW_W + PHC_BANK_W + PHC_COL_W + SLOT_W + 1;
+
+  function automatic [REC_W-1:0] select_entry(input [DEPTH-1:0] hot, input [DEPTH*REC_W-1:0] rec);
+    reg [2*LEAVES*REC_W-1:0] node;
+    integer n;
+    begin
+      node = {(2 * LEAVES * REC_W) {1'b0}};
+      for (n = 0; n < DEPTH; n = n + 1) begin
+        node[(LEAVES+n)*REC_W+:REC_W] = {REC_W{hot[n]}} & rec[n*REC_W+:REC_W];
+      end
+      for (n = LEAVES - 1; n >= 1; n = n - 1) begin
+        node[n*REC_W+:REC_W] = node[2*n*REC_W+:REC_W] | node[(2*n+1)*REC_W+:REC_W];
+      end
+      select_entry = node[REC_W+:REC_W];
+    end
+  endfunction
+
   function automatic [PHC_BANK_W-1:0] bank_code(input [PHC_NUM_BANK-1:0] hot);
     integer bank;
     begin
@@ -480,39 +499,41 @@ module phc_sch_queue #(
   endgenerate
 
   // one-hot field muxes
+  wire [DEPTH*REC_W-1:0] phc_sch_q_rec;
+  generate
+    for (j = 0; j < DEPTH; j = j + 1) begin : g_rec
+      assign phc_sch_q_rec[j*REC_W+:REC_W] = {
+        phc_sch_q_row_q[j*PHC_ROW_W+:PHC_ROW_W],
+        phc_sch_q_bank_q[j*PHC_BANK_W+:PHC_BANK_W],
+        phc_sch_q_col_q[j*PHC_COL_W+:PHC_COL_W],
+        phc_sch_q_slot_q[j*SLOT_W+:SLOT_W],
+        phc_sch_q_act_cand[j]
+      };
+    end
+  endgenerate
+  // each pick takes only its own fields from the record
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REC_W-1:0] phc_sch_q_col_rec = select_entry(phc_sch_q_col_oh, phc_sch_q_rec);
+  wire [REC_W-1:0] phc_sch_q_row_rec = select_entry(phc_sch_q_row_oh, phc_sch_q_rec);
+  wire [REC_W-1:0] phc_sch_q_act_rec = select_entry(phc_sch_q_act_oh, phc_sch_q_rec);
+  wire [REC_W-1:0] phc_sch_q_match_rec = select_entry(phc_sch_q_match_oh, phc_sch_q_rec);
+  /* verilator lint_on UNUSEDSIGNAL */
+
   reg [PHC_NUM_BANK-1:0] phc_sch_q_older_hit_d;
   reg [PHC_NUM_BANK-1:0] phc_sch_q_older_second_hit_d;
   reg [PHC_NUM_BANK-1:0] phc_sch_q_busy_other;
   integer i;
   always @(*) begin
-    phc_sch_q_col_col = {PHC_COL_W{1'b0}};
-    phc_sch_q_col_slot = {SLOT_W{1'b0}};
-    phc_sch_q_row_bank = {PHC_BANK_W{1'b0}};
-    phc_sch_q_row_addr = {PHC_ROW_W{1'b0}};
-    phc_sch_q_row_act = 1'b0;
-    phc_sch_q_act_bank = {PHC_BANK_W{1'b0}};
-    phc_sch_q_act_addr = {PHC_ROW_W{1'b0}};
-    phc_sch_q_search_slot = {PHC_WSLOT_W{1'b0}};
+    {phc_sch_q_col_col, phc_sch_q_col_slot} = phc_sch_q_col_rec[1+:PHC_COL_W+SLOT_W];
+    {phc_sch_q_row_addr, phc_sch_q_row_bank} = phc_sch_q_row_rec[PHC_COL_W+SLOT_W+1+:PHC_ROW_W+PHC_BANK_W];
+    phc_sch_q_row_act = phc_sch_q_row_rec[0];
+    {phc_sch_q_act_addr, phc_sch_q_act_bank} = phc_sch_q_act_rec[PHC_COL_W+SLOT_W+1+:PHC_ROW_W+PHC_BANK_W];
+    phc_sch_q_search_slot = phc_sch_q_match_rec[1+:PHC_WSLOT_W];
     phc_sch_q_older_hit_d = {PHC_NUM_BANK{1'b0}};
     phc_sch_q_older_second_hit_d = {PHC_NUM_BANK{1'b0}};
     phc_sch_q_busy_d = {PHC_NUM_BANK{1'b0}};
     phc_sch_q_busy_other = {PHC_NUM_BANK{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
-      phc_sch_q_col_col = phc_sch_q_col_col |
-          ({PHC_COL_W{phc_sch_q_col_oh[i]}} & phc_sch_q_col_q[i*PHC_COL_W+:PHC_COL_W]);
-      phc_sch_q_col_slot = phc_sch_q_col_slot |
-          ({SLOT_W{phc_sch_q_col_oh[i]}} & phc_sch_q_slot_q[i*SLOT_W+:SLOT_W]);
-      phc_sch_q_row_bank = phc_sch_q_row_bank |
-          ({PHC_BANK_W{phc_sch_q_row_oh[i]}} & phc_sch_q_bank_q[i*PHC_BANK_W+:PHC_BANK_W]);
-      phc_sch_q_row_addr = phc_sch_q_row_addr |
-          ({PHC_ROW_W{phc_sch_q_row_oh[i]}} & phc_sch_q_row_q[i*PHC_ROW_W+:PHC_ROW_W]);
-      phc_sch_q_row_act = phc_sch_q_row_act | (phc_sch_q_row_oh[i] & phc_sch_q_act_cand[i]);
-      phc_sch_q_act_bank = phc_sch_q_act_bank |
-          ({PHC_BANK_W{phc_sch_q_act_oh[i]}} & phc_sch_q_bank_q[i*PHC_BANK_W+:PHC_BANK_W]);
-      phc_sch_q_act_addr = phc_sch_q_act_addr |
-          ({PHC_ROW_W{phc_sch_q_act_oh[i]}} & phc_sch_q_row_q[i*PHC_ROW_W+:PHC_ROW_W]);
-      phc_sch_q_search_slot = phc_sch_q_search_slot |
-          ({PHC_WSLOT_W{phc_sch_q_match_oh[i]}} & phc_sch_q_slot_q[i*SLOT_W+:PHC_WSLOT_W]);
       // from the updated flags, so a promoted entry sees a hit of last cycle's ACT in time
       phc_sch_q_older_hit_d = phc_sch_q_older_hit_d |
           ({PHC_NUM_BANK{phc_sch_q_valid_q[i] & phc_sch_q_flag_upd[i] & phc_sch_q_older[i]}} &
