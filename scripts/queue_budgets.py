@@ -212,7 +212,7 @@ def main():
         print("%s: %d paths, %d pins, %d kept within their range by up to %.1f ps, %d paths with negative "
               "slack down to %.1f ps" % (check, len(paths[check]), len(times), len(clamped),
                                          max(clamped, default=0.0), len(failing), min(failing, default=0.0)))
-        for missing, slack, start, end, port in sorted(short)[:20]:
+        for missing, slack, start, end, port in sorted(short, key=lambda item: item[:4])[:20]:
             print("%s path %s -> %s (slack %.1f) is %.1f ps short before %s" %
                   (check, start, end, slack, -missing, port or "its end"))
 
