@@ -636,7 +636,7 @@ plan alone.
        allowance, and the tracker's readiness has its own split that gives the pick its time.
      - ``make synth-units`` (every unit timed alone before layout, figures in Synthesis and layout); the
        constraint file states each split
-     - every unit positive before layout; laid out: the refresh engine and the tracker pass, four units missed twice, the queues missed and the scheduler was not run
+     - laid out on a7f5856: six units pass, the write queue missed, the read queue did not route and the scheduler was not run; the queues and the scheduler have no layout on the current RTL
    * - 18
      - With tRCD of 2 the registered second-hit summary is stale at the first column after an ACT, so that
        column auto-precharges although more hits to the row are queued.

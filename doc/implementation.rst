@@ -614,13 +614,13 @@ of both liberty files (``scripts/check_abstract.py``). The supply pins VDD and V
 writes as plain input pins, are left out of the comparison. A difference or a missing file stops the scheduler's
 run, which ``runs.log`` records, and makes ``make pnr`` fail.
 
-The scheduler's die is 283.4 µm by 181.8 µm. The two queues are placed side by side
+The scheduler's die is computed in ``syn/asap7/config.mk`` from the sizes in the two queue abstracts, and
+the run stops when an abstract is missing. The two queues are placed side by side
 (``syn/asap7/sch_macros.tcl``), 6 µm from the outer edges of the core and 16 µm apart, with a 16 µm channel
 for the scheduler's own cells above and below them. Most queue pins are on the top and bottom edges, which
 face the channels. The insert and column slot pins are on a queue's left edge and the readiness pins on its
 right edge, so the write queue is mirrored and the readiness pins of both queues face each other across the
-gap. The scheduler's ports are at least two tracks apart. The die follows from the queue sizes (147.578 µm
-and 105.555 µm square), which are fixed by the queues' floorplans, and must change with them. The
+gap. The scheduler's ports are at least two tracks apart. The
 scheduler's power grid (``syn/asap7/sch_pdn.tcl``) has M1 and M2 rails and M5, M6 and M7 stripes in the
 core, which end 2 µm from each queue, and M8 stripes over the whole die. The M8 stripes are the scheduler's
 supply pins and are tied to every M7 supply stripe of both queues.
@@ -653,7 +653,17 @@ decision is registered.
 Layout runs
 ~~~~~~~~~~~
 
-Every run below is of RTL that the current tree holds. The refresh engine's first run,
+One ``make pnr`` of a7f5856 from a clean checkout on eight cores passed the refresh engine, power unit,
+register file, front end (+55.4 ps setup, +3.1 ps hold), tracker and read return path (+209.2 ps, +7.4 ps),
+whose RTL and configuration the current tree holds. In the same run the write queue missed setup by 58.9 ps
+on its column pick, the read queue stopped in global routing and the scheduler did not start. The queues
+and the scheduler have changed since and were not laid out again. A write queue run of the bank-level column
+pick reached global routing with -55.6 ps on the ACT pick, the link slot insert and the search slot, where
+the picked fields were gathered through a chain over the entries. It was stopped there, as were two read
+queue runs of that RTL after placement (-158.4 ps at 40% and -148.7 ps at 35%), and the picks now use
+balanced OR trees. The paragraphs below are of earlier runs.
+
+The refresh engine's first run,
 under the earlier split in which its outputs held the hold allowance, missed hold by 152.2 ps at every one
 of its 51 outputs. No delay fits an output window that must end 450 ps after the edge at the slow corner and
 not before 275 ps at the fast corner, so the receivers now take that allowance. Its second run passes every

@@ -83,7 +83,7 @@ Peak is one 512-bit R beat per cycle.
 | per-bank refresh cost on random reads, against refresh off | at most 3% | -0.5%, within the run-to-run spread (99.2% of peak with per-bank refresh, 98.7% with refresh off) | `make test` (perf_refresh_cost) |
 | p99 latency, AR handshake to first R beat, 75% offered random reads, per-bank refresh | at most 120 cycles | 65 cycles | `make test` (perf_latency) |
 | the same with all-bank refresh | reported only | 106 cycles | `make test` (perf_latency) |
-| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 275 of 277 runs pass, and the two failures are listed known issues (`ref_close_earliest` seed 219 and `withheld_faw_reads_idle_first` seed 953, each failing only its own stimulus check with its listed message); 183 reset-value checks, 266 unit-testbench checks and 193 self-test checks pass | `make test` |
+| top-level test runs on fixed seeds, the tracker unit testbench and the device-model self-test | all pass | 277 of 279 runs pass, and the two failures are listed known issues (`ref_close_earliest` seed 219 and `withheld_faw_reads_idle_first` seed 953, each failing only its own stimulus check with its listed message); 183 reset-value checks, 266 unit-testbench checks and 193 self-test checks pass | `make test` |
 | refresh engine proofs with the grant taken from the bus a cycle after the pick and the tracker a cycle behind: debt bound, forced-close progress, claim implies a permitted REF, the request shown in a grant cycle is the one picked, close requested with the force for a bank open in the cycle before, no claim during the exit phase after reset release and SRX, per mode | proved | all pass, k-induction at depth 8; the request-hold property allows the withdrawal of an opportunistic request on a queued bank | `make formal` |
 | read return path proofs at two slots per pseudo-channel and 1-bit IDs: per-ID R order, each unit returned once, no slot reused before release, no unit dropped from the table | proved | all pass, k-induction at depth 3 | `make formal` |
 | write side proofs at 2-bit IDs, bursts of up to 4 beats and a B FIFO of 4: B in AW order, one B per AW | proved | all pass, k-induction at depth 3 | `make formal` |
@@ -91,12 +91,12 @@ Peak is one 512-bit R beat per cycle.
 | line and branch coverage of `rtl/`, over Verilator's coverage points (1,308 line and 431 branch points) | 90% each | 99.2% line, 98.4% branch | `make coverage` |
 | cover points of the verification plan (Cover points), as covergroup bins | every bin hit or excluded with a reason | 291 of 302 hit, 11 excluded (`dv/coverage_exclusions.list`), 0 unhit | `make coverage` |
 | planted one-line RTL faults (`dv/mutants.tsv`, deliberate test bugs applied to copies) | 30 killed, at most 2 waived | 29 killed, 1 proved equivalent by eqy, 0 waived | `make mutants` |
-| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | +528.6 ps, from a scheduler's row bus register to a write queue entry's link; the ACT row-hit broadcast +855.4 ps | `make synth` |
-| worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | every unit but the read queue positive on the current RTL with a driving cell and load on every port: scheduler +245.7 ps, write queue +65.5, read return path +714.9, tracker +171.4, front end +632.0, register file +585.8, power unit +648.6, refresh engine +154.2. The read queue, timed with its share of the scheduler's slack, misses by 19.5 ps on its column pick (Known issues). The target also fails on every path from an input port to an output port without a flop, and 29 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
-| cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 282,710 and 23,632 | `make synth` |
+| worst setup slack at 3.0 ns, ASAP7 slow corner, after synthesis and fanout buffering, before placement, paths in Synthesis and layout (Synthesis) | not negative | +485.5 ps, from the read queue's registered write issue slot to a read queue entry's link slot; the ACT row-hit broadcast +1,032.8 ps. Run on 6b4bdd5, before the balanced pick trees of the queues, and not run again on the current RTL | `make synth` |
+| worst setup slack of each unit synthesized and timed alone with the port budgets between units, slow corner, before placement (Synthesis and layout, Unit timing before layout) | not negative for every unit | on the current RTL the scheduler has +85.7 ps and writes the queue budgets. In the same call the queues were timed with the budgets of the commit before, because the budget script stopped before writing the table: the read queue +16.5 ps and the write queue -31.8 ps (Known issues). They were not timed again with the current budgets. The other units, whose RTL is unchanged, were last timed on an earlier tree: read return path +714.9, tracker +171.4, front end +632.0, register file +585.8, power unit +648.6, refresh engine +154.2. The target also fails on every path from an input port to an output port without a flop, and 29 such paths remain at block ports, all passing (Known issues) | `make synth-units` |
+| cells and flops of the whole design, per unit in the document Synthesis and layout (Synthesis), same run | | 275,738 and 23,634 | `make synth` |
 | flop bits of the whole design before technology mapping, per unit and register group in the document Synthesis and layout (Flops) | | 23,572 on the current RTL, of which 11,033 in the two schedulers | `make flops` |
-| synthesized netlist, one top-level test | passes | passes on the netlist of the current RTL (`smoke` seed 1, 11 checks, 67,108 cycles; built in 923 s, run in 47 s) | `make gate-sim` |
-| synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (96 s), on the netlist of the current RTL | `make gate-x` |
+| synthesized netlist, one top-level test | passes | passes on the netlist of an earlier RTL, before the bank-level column pick, the ACT bar and the pick trees, and not run on the current netlist (`smoke` seed 1, 11 checks, 67,108 cycles; built in 923 s, run in 47 s) | `make gate-sim` |
+| synthesized netlist from X through reset, 20 control outputs | all known | all known from the second clock edge of reset through 1,000 cycles after the release (96 s), on the netlist of the same earlier RTL, and not run on the current netlist | `make gate-x` |
 
 Wall time in seconds of each `make ci` stage, from `.ci/run` in a fresh clone with an empty HOME (Verification
 plan, Regression run). The first five stages run side by side, so the total is less than their sum. CI aims
@@ -110,41 +110,39 @@ at 30 minutes on eight cores and must stay within 80 on two.
 ### Layout
 
 Every unit is laid out on its own at 3.0 ns with the port budgets between units (Synthesis and layout,
-Layout and Layout runs). The refresh engine's row is of the current RTL, with the refresh bursts of c2b0a55. The tracker's, front end's, read return path's, register file's and power unit's rows are of RTL that the current tree still holds, unchanged since 94057c4 (the front end's, read return path's, register file's and power unit's since c8b1a38). The write queue's row is of the current RTL (ce6d6f8, whose RTL the current tree holds). The read queue's row and the scheduler's are of earlier RTL, before the restructured pick and the promoted head's bank-group bar, because neither has a completed run on the current RTL. Each row
-is a unit's last completed run and names the commit whose flow configuration and constraints it ran with. A
-unit that missed twice is listed with the figures of both runs in the known issues.
+Layout and Layout runs). The rows below are from one `make pnr` of a7f5856 from a clean checkout on eight
+cores. The refresh engine, power unit, register file, front end, tracker and read return path have the
+same RTL and flow configuration in the current tree, so their rows stand. Both queues and the scheduler
+changed after that run (bank-level column pick, balanced pick trees, the ACT bar for a promoted head, new
+queue budgets, a scheduler die computed from the queue abstracts) and were not laid out again.
 
 | unit | top module | configuration | cells | flops | area (um^2) | utilization | setup WC (ps) | hold BC (ps) | routing DRC | make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| front end | `phc_fe` | 7027836 | 18,707 | 1,057 | 5,874.2 | 21.8% | -29.0 (miss) | +3.1 | 0 | `make pnr PHC_UNIT=phc_fe` |
-| refresh engine (one) | `phc_ref` | c2b0a55 | 2,309 | 135 | 240.0 | 52.6% | +38.9 | +6.9 | 0 | `make pnr PHC_UNIT=phc_ref` |
-| frequency and power unit | `phc_fpu` | 6719ff7 | 11,044 | 556 | 1,090.6 | 59.9% | +16.0 | +6.2 | 0 | `make pnr PHC_UNIT=phc_fpu` |
-| register file | `phc_regs` | 6719ff7 | 16,403 | 1,394 | 1,786.7 | 47.0% | +97.3 | +6.4 | 0 | `make pnr PHC_UNIT=phc_regs` |
-| bank and timing tracker (one) | `phc_btt` | 7a10733 | 14,974 | 1,993 | 1,903.2 | 47.1% | +8.6 | +4.9 | 0 | `make pnr PHC_UNIT=phc_btt` |
-| read return path | `phc_rrp` | 5bc07c6 | 41,255 | 5,281 | 8,992.5 | 44.0% | +265.7 | -21.1 (miss) | 0 | `make pnr PHC_UNIT=phc_rrp` |
-| scheduler write queue | `phc_sch_wq` | ce6d6f8 | 35,557 | 1,620 | 4,042.8 | 36.6% | -34.7 (miss) | +8.6 | 0 | `make pnr PHC_UNIT=phc_sch_wq` |
-| scheduler read queue | `phc_sch_rq` | b4f36fe | 65,745 after global routing; detailed routing stopped at 20.4 GB, 70% into its first pass | | | | +0.3 after global routing | met after global routing | | `make pnr PHC_UNIT=phc_sch_rq` |
-| scheduler (one), queues as macros | `phc_sch` | 7104d9f | not run, because no routed read queue exists; tried through global routing on the queues' abstracts after clock tree synthesis: 12,244 cells, no overflow | | | | -1,346.5 after global routing | -122.7 after global routing | | `make pnr PHC_UNIT=phc_sch` |
+| refresh engine (one) | `phc_ref` | a7f5856 | 2,309 | 135 | 240.0 | 52.6% | +38.9 | +6.9 | 0 | `make pnr PHC_UNIT=phc_ref` |
+| frequency and power unit | `phc_fpu` | a7f5856 | 11,044 | 556 | 1,090.6 | 59.9% | +16.0 | +6.2 | 0 | `make pnr PHC_UNIT=phc_fpu` |
+| register file | `phc_regs` | a7f5856 | 16,403 | 1,394 | 1,786.7 | 47.0% | +97.3 | +6.4 | 0 | `make pnr PHC_UNIT=phc_regs` |
+| front end | `phc_fe` | a7f5856 | 18,705 | 1,057 | 5,873.8 | 21.8% | +55.4 | +3.1 | 0 | `make pnr PHC_UNIT=phc_fe` |
+| bank and timing tracker (one) | `phc_btt` | a7f5856 | 14,974 | 1,993 | 1,903.2 | 47.1% | +8.6 | +4.9 | 0 | `make pnr PHC_UNIT=phc_btt` |
+| read return path | `phc_rrp` | a7f5856 | 41,298 | 5,281 | 8,995.6 | 44.0% | +209.2 | +7.4 | 0 | `make pnr PHC_UNIT=phc_rrp` |
+| scheduler write queue | `phc_sch_wq` | a7f5856 | 35,327 | 1,620 | 4,036.4 | 41.7% | -58.9 (miss) | +5.5 | 0 | `make pnr PHC_UNIT=phc_sch_wq` |
+| scheduler read queue | `phc_sch_rq` | a7f5856 | stopped in global routing, no routed result | | | | | | | `make pnr PHC_UNIT=phc_sch_rq` |
+| scheduler (one), queues as macros | `phc_sch` | a7f5856 | not started, because no read queue abstract exists | | | | | | | `make pnr PHC_UNIT=phc_sch` |
 
-On the current RTL the write queue's first run (ce6d6f8, 35% utilization) routed with no violation after
-eight passes of detailed routing (peak 13.5 GB) and missed setup by 34.7 ps on the ACT pick, from
-`phc_sch_q_act_ok` to `phc_sch_q_row_addr`, where the route that gathers the row of the picked entry from all
-32 entries is long. Its second run, at 40% utilization, met setup (+0.5 ps) and hold after global routing
-and was still in detailed routing, with 16 violations after nine passes, when these figures were taken. The read queue's first run on the current RTL (45%)
-missed setup by 118.8 ps at 111 outputs after clock tree synthesis, on the per-bank progress, column pick
-and busy outputs, and its global routing kept 4,742 overflows after 60 extra iterations, so it was
-stopped. Its second run (40% utilization, pins two tracks apart) missed setup by 61.4 ps after clock tree
-synthesis, and its global routing stopped with 1,363 overflows after 30 extra iterations, again in one
-part of the die. The
-second runs' configurations are in `syn/asap7/config.mk`.
+The write queue's miss on a7f5856 is on the column pick, from `phc_sch_q_col_ok[1]` to
+`phc_sch_q_busy_issue_d[12]`. On the next RTL, with the bank-level column pick, a run of the write queue
+reached global routing with -55.6 ps, on the ACT pick from `phc_sch_q_act_ok` to `phc_sch_q_row_addr`, on
+the insert of `phc_sch_q_ins_link_slot` and on the search slot. Its report showed the picked row gathered
+through a chain of AO221 cells over the 32 entries, so the picks now gather their fields through balanced
+OR trees. That run and two read queue runs of the same RTL were stopped before detailed routing, and no
+layout has been run on the current RTL of the queues or the scheduler.
 
 ## Known issues
 
 Each line is a missed target, a weakness or an item not yet built, with its reason. No release is declared
 while layout is incomplete.
 
-- Layout (`make pnr`) is incomplete (Synthesis and layout, Layout runs). The refresh engine, the tracker, the register file and the power unit pass every criterion on the current RTL, the last two in a third run on the final repair margins. The front end and the read return path missed in both of their runs and were not run a third time, because their detailed routing (10 and 15 GB) could not run beside the queues': the front end +206.3 ps setup and -33.1 ps hold at 136 outputs, then -29.0 ps setup on one input path padded for hold and +3.1 ps hold; the read return path stopped by the memory limit on a 210 by 152 um die, then +265.7 ps setup and -21.1 ps hold at 7 outputs on a 170 by 124 um die. The read queue missed twice on earlier RTL (global routing that did not converge on M2 to M5 at 35%, then detailed routing that outgrew the machine's memory at 35% on M2 to M7), and twice on the current RTL: at 45% utilization it missed setup by 118.8 ps after clock tree synthesis and its global routing kept 4,742 overflows after 60 extra iterations, and at 40% with its pins two tracks apart it missed setup by 61.4 ps after clock tree synthesis (its best figure) and its global routing stopped with 1,363 overflows after 30 extra iterations at 73.3% usage. The 64-entry queue with its single-cycle pick did not route at either size. The write queue on the current RTL routed with no violation at 35% and missed setup by 34.7 ps on the ACT pick (`phc_sch_q_act_ok` to `phc_sch_q_row_addr`); its second run at 40% met setup and hold after global routing and was still in detailed routing, with 16 violations after nine passes, when these figures were taken. Without a routed read queue the scheduler has not been laid out, on this or any earlier RTL; its floorplan and power grid, tried through global routing on earlier queue abstracts after clock tree synthesis, routed without overflow but missed setup by 1,346.5 ps on the batch turn and hold by 122.7 ps.
-- The read queue misses its budget before placement by 19.5 ps (`make synth-units`), from `phc_sch_q_col_ok` to `phc_sch_q_col_bank`, which takes 1,299.5 ps in its own netlist against the 1,280 ps that its share of the scheduler's slack leaves. The budgets are measured on the scheduler's own copy of the queue, which is faster than the queue synthesized alone and moves by up to 100 ps from one RTL change to the next. The pick was restructured so that the batch turn and the insert link no longer cross the queues several times in a cycle, and the scheduler (+245.7 ps) and the write queue (+65.5 ps) pass, but whether the scheduler closes at 3.0 ns once laid out is not known until it is laid out (Synthesis and layout, Unit timing before layout).
+- Layout (`make pnr`) is incomplete and `make pnr` fails (Synthesis and layout, Layout runs). In `make pnr` of a7f5856 the refresh engine, power unit, register file, front end, tracker and read return path pass every criterion, and their RTL and configuration are unchanged. The write queue missed setup by 58.9 ps there (at 35% on earlier RTL it missed by 34.7 ps, its best figure). The read queue has never been routed: at 35% on earlier RTL its detailed routing outgrew the machine's memory, and at 45% and at 40% its global routing did not converge (1,363 overflows after 30 extra iterations at 40%, with -61.4 ps after clock tree synthesis, its best figure). Without a read queue abstract the scheduler has never been laid out. The queues and the scheduler changed after that run (bank-level column pick, balanced pick trees, the ACT bar) and have no layout on the current RTL, so whether they close at 3.0 ns is not known. The scheduler's clock tree is balanced to the insertion delay inside the queue macros (255 ps at the slow corner in an abstract written after clock tree synthesis from a stopped write queue run of the RTL before the pick trees), so its flops sit later than the 150 ps that the unit budgets assume for its outputs; a floorplan trial on earlier abstracts put them at 510 ps.
+- On the current RTL the write queue misses its budget before placement by 31.8 ps (`make synth-units`), from `phc_sch_q_search_row` to `phc_sch_q_search_slot`, and by 30.8 ps on its ACT pick, timed with the budgets of the commit before the current ones. The budgets are measured on the scheduler's own copy of the queue, which is faster than the queue synthesized alone, and they move by up to 200 ps from one RTL change to the next, because every path's slack is shared evenly among its pieces.
 - `.ci/run` on the current tree was measured on eight cores beside two layouts, a synthesis and a testbench build (29.1 minutes), not on an idle machine, and not pinned to two cores. The two-core figure (60.7 minutes) is of an earlier tree with 218 test runs, and the current tree adds 59 runs.
 - Hold repair adds many delay cells, because every output of a unit must hold its value 275 ps past the clock edge at the fast corner (150 ps of virtual clock latency, 50 ps of uncertainty and 75 ps of the split's allowance). The register file's second run took 3,322 delay cells after clock tree synthesis, a quarter of its area (Synthesis and layout, Layout runs).
 - The design has 23,572 flops (`make flops`) against a budget of about 17,000, mainly in the 64-entry collapsing read queues (Synthesis and layout, Flops).
