@@ -180,6 +180,5 @@ while layout is incomplete.
 - The debt-bound constraints take the power-down exit term inside a maximum with the claim's close, on the argument that REFWAIT runs during the exit and no column reaches the bank before PDX. The refresh proofs have no power-down, so the argument is checked only by `pd_hold_debt_bound` and the refresh checker, not proved.
 - A PREA of the refresh engine stays requested until granted, so it can go out after the scheduler has closed every bank, which costs a cycle and counts as a forced close. A PREA right after another PREA is masked, which no timing rule requires and neither requester can cause.
 - The exact-spacing tests measure isolated pairs, each queued behind a power-down exit, not pairs under load. The column pairs run at tRCD 4, and the explicit PRE pairs need an age cap of 1 to promote the row miss (Verification plan, PHY commands and timing).
-- `make synth-units` times the scheduler with its queue netlists inside, not the queue abstracts its layout reads, and reports no hold slack. The queues' budgets (`syn/asap7/queue_budgets.tcl`) are generated from that run and must be generated again when the scheduler or a queue changes. The queues' column-row output feeds only the scheduler's bound checker and is a false path in the constraints. The tracker's readiness outputs keep +232.5 ps and the refresh engine's request bank +96.8 ps before placement, which clock tree synthesis will take into.
-- Both queues miss their budgets before placement in `make synth-units`: the read queue by 91.7 ps from `phc_sch_q_col_enable` to `phc_sch_q_head_issue` and the write queue by 21.7 ps from `phc_sch_q_other_queue_hit` to `phc_sch_q_progress` (Synthesis and layout, Unit timing before layout). The budgets are measured on the queues as synthesized inside the scheduler, and the queues' own synthesis is 41 ps slower at the median and up to 172 ps slower on the same pairs of pins. The queues' shares of the critical chains are only 34 ps (insert and link) and 44 ps (batch turn) per piece, so the difference is larger than the shares.
+- `make synth-units` times the scheduler with its queue netlists inside, not the queue abstracts its layout reads, and reports no hold slack. The queues' budgets (`syn/asap7/queue_budgets.tcl`) are generated from that run and must be generated again when the scheduler or a queue changes. The tracker's readiness outputs keep +232.5 ps and the refresh engine's request bank +96.8 ps before placement, which clock tree synthesis will take into.
 - The AXI ready outputs of the front end follow the power unit's enable and configuration, and the APB read data, PSLVERR and PREADY follow the APB inputs and the status inputs, without a flop in the front end or the register file. These 29 paths from an input port to a block port (4 in the front end, 25 in the register file) pass their budgets in `make synth-units` by 585.8 ps or more, but the architecture allows no path from port to port, so the target exits 1 on them. Registering them would move the freeze of the AXI port by a cycle and add an APB wait state, both visible in the interface specification, and was not done.
